@@ -1,0 +1,146 @@
+Clarity-TSU design
+=================
+
+This document describes the units and the transfers between them. The
+behaviour at the ports is specified in the interface specification; this
+document adds what the units agree on internally.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - cty_timebase
+     - local counter, network time with rate and slew, pending fit, lock,
+       compare channels, pulse output
+   * - cty_stamp
+     - RX and TX SFD capture, TX time capture, frame tags, four-entry stamp
+       queue, hand-over of the stamp of a good frame
+   * - cty_rxparse
+     - RX byte parsing, CRC-16, header template filter, sync field
+       extraction, frame verdict
+   * - cty_flood
+     - roles, root election, sequence acceptance, parent choice, epoch,
+       relay and root sync scheduling, LFSR backoff, retries
+   * - cty_txins
+     - TX frame build from the template, time and correction insertion,
+       FCS, end on completion or cca_abort
+   * - cty_regress
+     - eight-point table, age-out, serial least squares, outlier rejection,
+       fit with apply instant and target
+   * - cty_regs
+     - APB3 slave, configuration, status, snapshot, counters, interrupt
+
+cty_tsu instantiates the seven units and the reset synchronizer
+(cty_sync_rst) and contains only wiring. cty_pkg holds the widths, the time
+formats and one packed struct per transfer. cty_rf is the flop register
+file used by the regression table.
+
+.. code-block:: text
+
+    radio RX ──► cty_stamp ◄── tx_start / cca_abort ── radio TX
+       │   start   │  ▲ TX time, abort
+       ▼   ▲tag    ▼  │
+    cty_rxparse ─► cty_flood ──► cty_regress ──► cty_timebase ──► pulse
+      verdict        │  point        fit             ▲ local, NT
+                     ▼ TX request                    │
+                  cty_txins ──► radio TX bytes       │
+    APB ◄──► cty_regs ◄──── configuration, status and events of every unit
+
+Transfers
+---------
+
+Every transfer is a packed struct from cty_pkg. All are one-cycle events
+that the receiver always takes, except the TX request, which uses
+valid/ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - transfer
+     - struct
+     - from, to
+     - why the receiver always takes it
+   * - frame start
+     - rx_start_t
+     - stamp, rxparse
+     - rxparse holds one frame in progress and truncates it on a new start
+   * - verdict
+     - verdict_t
+     - rxparse, stamp
+     - a verdict only changes the state of its own entry
+   * - good sync with stamp
+     - sync_rx_t
+     - stamp, flood
+     - flood decides one frame per cycle
+   * - point
+     - point_t
+     - flood, regress
+     - a point is written at once and restarts the fit
+   * - fit
+     - fit_t
+     - regress, timebase
+     - the timebase replaces its pending fit
+   * - fit outcome
+     - fit_event_t
+     - timebase and regress, flood and regs
+     - flood only compares epoch and point id
+   * - TX request
+     - tx_req_t
+     - flood, txins
+     - valid/ready, txins takes it only when idle
+   * - TX progress
+     - tx_state_t
+     - txins, stamp and flood
+     - level and events
+   * - TX stamp and abort
+     - tx_stamp_t
+     - stamp, txins
+     - txins waits at the time field for it
+
+Fixed latencies
+~~~~~~~~~~~~~~~
+
+A frame's last byte (or the SFD that truncates it) is in cycle t, with local
+time L.
+
+* cty_rxparse presents the verdict in cycle t + 1.
+* cty_stamp presents the sync with its stamp to cty_flood in cycle t + 2,
+  and updates the queue entry in the same cycle.
+* cty_flood presents the point in cycle t + 3. The point's arrival time is
+  the local time of that cycle, L + 3.
+* cty_regress delivers the fit with the apply instant L + 3 + APPLY_DELAY
+  (4,000 cycles) at least FIT_MARGIN (200) cycles before it.
+* cty_timebase applies the fit in the cycle in which the local counter
+  reads the apply instant, and reports the outcome to cty_flood in the next
+  cycle.
+
+Frame tags and point ids
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+cty_stamp owns the 4-bit RX tag counter. An RX SFD taken in cycle s gives a
+frame start with the tag in cycle s + 1, together with the first byte that
+may follow. cty_flood numbers its points with a 3-bit id. The fit and the
+fit outcome carry the id of the newest point, so cty_flood releases a relay
+only when the fit of its own point has been applied.
+
+Every point yields exactly one fit outcome: applied by the timebase, or
+dropped by the regression (rate outside the field or point rejected). A fit
+replaced in the timebase before its apply instant, or dropped there for a
+stale epoch, yields none, because a newer point or a new epoch has already
+replaced the relay that waited for it.
+
+TX frame
+~~~~~~~~
+
+cty_txins takes a request only when idle and raises its valid in the next
+cycle, so the frame is committed from the request handshake. tx_state_t
+``active`` is high from the handshake until the frame ends, ``done`` is a
+one-cycle event when the last FCS byte is taken, and ``aborted`` is a
+one-cycle event in the cycle after an accepted cca_abort. cty_stamp accepts
+tx_start only while ``active`` and before the first tx_start of the
+attempt, and accepts cca_abort only while ``active`` up to and including the
+capture cycle.

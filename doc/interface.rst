@@ -1,0 +1,935 @@
+Clarity-TSU interface specification
+===================================
+
+Clarity-TSU keeps the network time of one node of an IEEE 802.15.4 O-QPSK
+mesh aligned with the root of the mesh. It stamps the SFD of every received
+and transmitted frame against a free-running 48-bit local counter, fits the
+times carried by sync messages with an eight-point least-squares line, and
+steers a network-time accumulator so that network time follows the root.
+Each sync message is relayed once, with the node's own network time inserted
+at its own TX SFD.
+
+This document describes what you see at the ports and in the registers. It
+is complete enough to build a reference model from. Internal structure is
+described only where it has a visible effect.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. There is one clock domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - 80 MHz clock, one tick is 12.5 ns
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released through a two-flop synchronizer
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB3 control
+   * - ``paddr``
+     - in
+     - 12
+     - APB3 byte address, bits 1:0 are ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - APB3 write data
+   * - ``prdata``
+     - out
+     - 32
+     - APB3 read data, zero when not reading
+   * - ``pready``
+     - out
+     - 1
+     - high outside reset, zero wait states
+   * - ``pslverr``
+     - out
+     - 1
+     - error response for an unmapped address
+   * - ``tsu_host_irq``
+     - out
+     - 1
+     - interrupt, active high, level
+   * - ``radio_tsu_sfd``
+     - in
+     - 1
+     - RX SFD strobe, one cycle
+   * - ``radio_tsu_sfd_phase``
+     - in
+     - 6
+     - SFD phase word, valid with ``radio_tsu_sfd``
+   * - ``radio_tsu_rx_valid``
+     - in
+     - 1
+     - RX byte strobe, one cycle per byte
+   * - ``radio_tsu_rx_phr``
+     - in
+     - 1
+     - marks the byte as the PHR
+   * - ``radio_tsu_rx_data``
+     - in
+     - 8
+     - RX byte
+   * - ``tsu_radio_tx_valid``
+     - out
+     - 1
+     - TX byte offered
+   * - ``tsu_radio_tx_data``
+     - out
+     - 8
+     - TX byte
+   * - ``radio_tsu_tx_ready``
+     - in
+     - 1
+     - the radio takes the byte in a cycle where valid and ready are high
+   * - ``radio_tsu_tx_start``
+     - in
+     - 1
+     - strobe, the radio begins the transmit sequence of the offered frame
+   * - ``radio_tsu_cca_abort``
+     - in
+     - 1
+     - strobe, the offered frame will not be sent in this attempt
+   * - ``tsu_pin_pulse``
+     - out
+     - 1
+     - pulse output of compare channel 0
+
+Clock, reset and time conventions
+---------------------------------
+
+The local counter increments by one on every rising edge of ``clk``. The
+network time advances by 1 + rate + slew per tick and is kept with 40
+fractional bits.
+
+A register value belongs to the rising edge that ends the cycle in which the
+value is present. If a strobe is high in a cycle in which the local counter
+reads N, the strobe is sampled at the edge whose local time is N. The
+network time of that edge is the value the network-time register holds in
+the same cycle. Every time comparison is a modular difference over 48 bits,
+so the counter wrap is invisible.
+
+Time formats
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+     - unit
+   * - local time
+     - 48-bit unsigned, wraps
+     - tick
+   * - stamp
+     - 48.6 fixed point, 54 bits, wraps at 2\ :sup:`48` ticks
+     - 1/64 tick (195.3125 ps)
+   * - network time, internal
+     - 48.40 fixed point
+     - tick
+   * - network time in registers and on air
+     - 48.16 fixed point, little-endian on air
+     - tick
+   * - path correction on air
+     - signed 16.16, little-endian
+     - tick
+   * - rate
+     - signed 30 bits
+     - 2\ :sup:`-40` per tick (range about ±488 ppm)
+   * - TX and RX latency
+     - unsigned 24 bits
+     - 1/64 tick
+   * - hop compensation
+     - unsigned 16 bits
+     - 1/64 tick
+
+RX stamp
+~~~~~~~~
+
+The phase word p says that the SFD instant preceded the sampling edge by
+p/64 tick. The RX latency L\ :sub:`rx` is the delay from the SFD on air to
+the instant the demodulator reports it. An SFD strobe in the cycle in which
+the local counter reads N gives the stamp::
+
+   rx_stamp = N * 64 - p - L_rx          (mod 2^54, in 1/64 tick)
+
+TX stamps
+~~~~~~~~~
+
+The SFD of a transmitted frame goes on air L\ :sub:`tx`/64 ticks after the
+edge at which ``radio_tsu_tx_start`` is sampled. With tx_start in the cycle
+in which the local counter reads N, the local TX stamp is::
+
+   tx_stamp = N * 64 + L_tx              (mod 2^54, in 1/64 tick)
+
+The TX network-time stamp is taken without extrapolation. In the cycle in
+which the local counter reads N + floor(L\ :sub:`tx`/64) the network time R
+is captured, truncated to 48.16, and the latency fraction is added::
+
+   tx_time = R + (L_tx mod 64) * 2^10    (48.16, in 2^-16 tick)
+
+Worked example
+~~~~~~~~~~~~~~
+
+Take L\ :sub:`rx` = 130 and L\ :sub:`tx` = 200. An SFD strobe with p = 17
+arrives in the cycle in which the local counter reads 0x0000_0001_0000. The
+stamp is 0x10000 * 64 - 17 - 130 = 0x3F_FF6D, which is tick 0xFFFF plus
+45/64 tick. The SFD was on air 2.296875 ticks (28.71 ns) before the edge
+with local time 0x10000.
+
+For a transmission, tx_start arrives when the counter reads 5000. The local
+TX stamp is 5000 * 64 + 200 = 320200. The network time is captured in the
+cycle in which the counter reads 5003. If the network time then reads
+0x0000_1234_5678.8000 (48.16), the TX time is 0x0000_1234_5678.8000 +
+8 * 1024 = 0x0000_1234_5678.A000.
+
+Reset
+~~~~~
+
+``rst_n`` resets the whole block. It is asserted asynchronously and released
+synchronously after two clock edges. While the synchronized reset is
+asserted, ``pready``, ``tsu_radio_tx_valid``, ``tsu_host_irq`` and
+``tsu_pin_pulse`` are low and every RX input is ignored. An APB access
+whose setup phase is in the first cycle after the synchronized reset is
+released is served normally, and so is an SFD in that cycle. After reset
+the local counter and network time are zero, the node is unlocked,
+disabled and unsynced, and every register holds its reset value.
+
+Radio interface
+---------------
+
+RX
+~~
+
+The RX side of a frame is an SFD strobe with its phase word, then the PHR
+byte (``radio_tsu_rx_valid`` and ``radio_tsu_rx_phr`` high), then the PSDU
+bytes (``radio_tsu_rx_valid`` high, ``radio_tsu_rx_phr`` low). The PHR
+length is bits 6:0 of the PHR byte, and bit 7 is ignored. The PSDU ends with
+its two FCS bytes.
+
+* The PHR can come at the earliest in the cycle after the SFD, and bytes may
+  arrive on consecutive cycles.
+* The next SFD can come in the cycle after the last PSDU byte.
+* An SFD before the previous frame's byte count is complete truncates that
+  frame, and it ends as an FCS failure. A byte in the same cycle as an SFD
+  still belongs to the previous frame.
+* Bytes that do not follow an SFD are ignored. Bytes after the SFD and
+  before a PHR-flagged byte are ignored. After the PHR, ``radio_tsu_rx_phr``
+  is not looked at.
+* A PHR length below 2 ends the frame at the PHR as an FCS failure.
+* SFDs and bytes are ignored while the block is disabled. Clearing enable
+  abandons a frame being received: it gets no verdict, and bytes are ignored
+  until an SFD arrives with enable set.
+
+The verdict of a frame is formed in the cycle after its last byte (or after
+the truncating SFD). Its stamp entry becomes ready for the host, or is
+freed, within three cycles after that byte.
+
+TX
+~~
+
+The TSU offers a frame as a valid/ready byte stream: the PHR first, then the
+PSDU including the FCS. A byte is taken in a cycle in which
+``tsu_radio_tx_valid`` and ``radio_tsu_tx_ready`` are both high. Data is
+stable while valid is high and ready is low.
+
+* A frame is committed in the cycle in which ``tsu_radio_tx_valid`` first
+  rises for it. From then on it ends only by completion (the last FCS byte
+  is taken) or by ``radio_tsu_cca_abort``. Disable, a root change or a newer
+  sequence never withdraw it.
+* The radio gives one ``radio_tsu_tx_start`` per attempt, in a cycle in
+  which the frame is committed, when it begins the transmit sequence. The
+  SFD goes on air L\ :sub:`tx`/64 ticks after that edge.
+* ``radio_tsu_cca_abort`` can arrive from the first cycle of the frame up to
+  and including the cycle in which the TX time is captured (local time
+  N + floor(L\ :sub:`tx`/64)). In the cycle after it, ``tsu_radio_tx_valid``
+  is low, and it stays low until a new attempt. The radio discards every
+  byte it took. A cca_abort in the same cycle as tx_start wins, and the
+  tx_start is ignored.
+* The TSU holds ``tsu_radio_tx_valid`` low at the first byte of the time
+  field until the TX time exists, that is from the cycle after the capture.
+  The radio must therefore decide between tx_start and cca_abort without
+  taking any byte at or beyond the time field.
+* A tx_start or cca_abort with no committed frame, a second tx_start in one
+  attempt, and a cca_abort after the capture cycle are ignored and counted
+  as radio errors.
+
+Frames
+------
+
+A sync frame is a standard 802.15.4 data frame whose MAC header matches the
+header template. The template holds up to 16 bytes, a per-byte compare mask,
+its length TMPL_LEN and the offset SRC_OFFSET of the 2-byte source address.
+Its last byte is the dispatch byte that marks the payload as a sync message.
+The payload follows the header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - payload offset
+     - bytes
+     - content
+   * - root ID
+     - 0
+     - 2
+     - node ID of the root, little-endian
+   * - sequence
+     - 2
+     - 2
+     - sync sequence number, little-endian
+   * - hop
+     - 4
+     - 1
+     - hop count of the sender, 0 at the root
+   * - time
+     - 5
+     - 8
+     - network time at the sender's TX SFD, 48.16
+   * - correction
+     - 13
+     - 4
+     - accumulated path correction, signed 16.16
+   * - FCS
+     - 17
+     - 2
+     - CRC-16, polynomial x\ :sup:`16` + x\ :sup:`12` + x\ :sup:`5` + 1,
+       initial value 0, LSB first
+
+The PHR length of a sync frame is TMPL_LEN + 19. A received frame is a sync
+frame when its FCS is good, its PHR length is TMPL_LEN + 19, TMPL_LEN is
+between 3 and 16, and every header byte i with mask bit i set equals
+template byte i. The source address is read from header bytes SRC_OFFSET
+and SRC_OFFSET + 1, little-endian.
+
+On TX the template is sent verbatim, except byte 2 (the MAC sequence number)
+which carries bits 7:0 of the sync sequence. The time field is the TX time
+plus HOP_COMP * 2\ :sup:`10` (48.16, modulo 2\ :sup:`64`) and the correction
+field is the incoming correction plus HOP_COMP * 2\ :sup:`10` (modulo
+2\ :sup:`32`). A root sends correction HOP_COMP * 2\ :sup:`10`. The FCS is
+computed over the bytes as sent. While TMPL_LEN is outside 3 to 16, no
+frame is sent and none is accepted as a sync frame.
+
+Stamp queue
+-----------
+
+The stamp queue has four entries. Each entry holds the direction, a 4-bit
+frame tag (RX frames are tagged by a counter that increments at every RX SFD
+taken) and the 54-bit stamp. An entry is free, pending or ready.
+
+* An RX SFD taken while enabled allocates a pending RX entry.
+* A tx_start of a committed frame allocates a pending TX entry while
+  enabled.
+* A good FCS makes the RX entry ready. An FCS failure or truncation frees
+  it. Completion makes the TX entry ready, and a cca_abort frees it.
+* At most two RX entries and one TX entry are pending, so an allocation
+  always succeeds. If no entry is free, the oldest ready entry is
+  overwritten and the STAMP_OVERFLOW interrupt bit is set.
+* The host reads the oldest ready entry (the head) in STAMP_LO and STAMP_HI
+  and removes it by writing STAMP_POP. Entries are ordered by allocation.
+* Two allocations in one cycle (an RX SFD and a tx_start) are both taken,
+  and the RX entry is the older one.
+* A pop is applied before an allocation in the same cycle, so an
+  allocation that finds the popped entry free does not overflow.
+* A pop removes the head as it is visible in that cycle. An entry that
+  becomes ready in the same cycle is not popped. A pop with an empty head
+  does nothing.
+* Clearing enable frees every entry. A committed frame's TX time is still
+  captured while disabled, but no entry is allocated for it.
+
+Network time
+------------
+
+Fits and lock
+~~~~~~~~~~~~~
+
+A fit carries a root epoch, the number of points n it used, a rate, an apply
+instant A in local time and the target network time at that instant. The
+timebase holds one pending fit. A newer fit replaces it, and a pending fit
+whose epoch is no longer the current epoch is dropped. A fit that arrives
+in the cycle in which the pending fit applies becomes the new pending fit.
+
+In the cycle in which the local counter reads A, the rate is loaded and the
+phase error e = target − NT is taken, with NT the network time of that
+cycle.
+
+* Unlocked, the fit steps network time: the network time of the edge with
+  local time A becomes the target. Lock is set when n is at least 2. A fit
+  with n = 1 steps but leaves the node unlocked, because its rate is not yet
+  known. Every step raises TIME_STEP and disarms both compare channels.
+* Locked, e is slewed. For 2\ :sup:`SLEW_SHIFT` ticks the slew term
+  e >> SLEW_SHIFT (arithmetic), clamped to ±SLEW_MAX * 2\ :sup:`-24`, is added
+  to the rate. What the clamp leaves is corrected by the next fit. A locked
+  node never steps, and its network time never decreases.
+* LOCK is raised when lock is set.
+* PHASE_ERR holds e of the last applied fit, in 1/64 tick, saturated to 32
+  bits.
+
+The node is in sync when it is locked and the last |e| was at most
+PHASE_ALARM ticks. A fit with |e| above PHASE_ALARM while locked raises
+PHASE_ALARM, keeps slewing, and takes the node out of sync, so it stops
+relaying and cannot promote itself. It stays out of sync until a later fit
+is within the limit or the host relocks.
+
+Relock and the phase alarm
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writing CTRL.RELOCK clears lock. The next fit then steps. Your software
+should answer PHASE_ALARM with a relock: this is how a node follows a new
+root whose time is far from its own (a rebooted gateway, or two meshes that
+merge) without ever stepping while locked. If the relock is written in the
+cycle in which a fit applies, the fit is applied with the lock state from
+before the write, and the node is unlocked afterwards.
+
+A node that becomes root sets lock without a step if it is not locked, since
+its own time is then network time. A relock written while the node is root
+clears lock for one cycle only.
+
+Local counter preset
+~~~~~~~~~~~~~~~~~~~~
+
+Writing PRESET_HI loads the local counter with {PRESET_HI[15:0],
+PRESET_LO} if the block is disabled. The counter reads the new value in the
+cycle after the write's access phase. A write while enabled only updates
+the register.
+
+Compare channels and pulse
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the two compare channels holds a 48-bit value C in whole ticks of
+network time, a period and an armed bit. An armed channel fires in the
+first cycle in which the network time plus ½ tick has reached C, tested as
+the modular difference (NT + ½ − C) mod 2\ :sup:`48` being below
+2\ :sup:`47`. This is the edge nearest to the instant at which the network
+time reaches C, within half a tick. Because the network time can advance by
+two ticks in one cycle, the test never misses C.
+
+* At a fire, C is reloaded with C + period. A period of zero disarms the
+  channel instead.
+* A fire raises CMP0 or CMP1.
+* A fire of channel 0 drives ``tsu_pin_pulse`` high from the edge of the
+  fire for PULSE_WIDTH cycles. A fire while the pulse is high restarts it. A
+  width of zero gives no pulse.
+* A write of CMPn_LO or CMPn_HI in the cycle in which channel n fires is
+  applied after the reload, so the written word replaces that word of the
+  reloaded value. A write of CMP_CTRL in a fire cycle sets the armed bit to
+  the written value.
+* A step disarms both channels, so re-arm them after TIME_STEP.
+
+Flood protocol
+--------------
+
+Roles and state
+~~~~~~~~~~~~~~~
+
+The node is unsynced, a follower or the root. It keeps the root ID, the
+newest accepted sequence, the parent's address and hop count, and a root
+epoch. Every change of root, and every return to unsynced, increments the
+epoch, flushes the regression table, abandons a fit in progress, drops a
+pending fit in the timebase, cancels a pending relay and raises
+ROOT_CHANGE. The node's own hop count is the parent's hop plus one, and 0
+at the root.
+
+Accepting sync frames
+~~~~~~~~~~~~~~~~~~~~~
+
+A received sync frame whose hop is below HOP_LIMIT is handled by the first
+matching row below. Sequences are compared as 16-bit serial numbers: s is
+newer than the current sequence c when (s − c) mod 2\ :sup:`16` is between
+1 and 32767. A frame with hop at or above HOP_LIMIT is treated as a non-sync
+frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - action
+   * - root ID equals own node ID
+     - drop and count
+   * - unsynced, or root ID lower than the current root ID
+     - adopt the root, new epoch, new parent, take the point, schedule a
+       relay; a root demotes itself to follower
+   * - root ID higher than the current root ID
+     - drop and count
+   * - same root, newer sequence, and the sender is the parent, or its hop
+       is at most the parent's hop, or the parent is stale
+     - accept: new parent, take the point, schedule a relay
+   * - same root, newer sequence, other sender
+     - drop
+   * - same root, same sequence
+     - no point and no relay; a sender with a hop lower than the parent's
+       becomes the parent
+   * - same root, older sequence
+     - drop and count
+
+The parent is stale when no sync has been accepted for 1.5 × SYNC_PERIOD.
+An accepted or adopted sync raises SYNC_ACCEPT, updates LAST_HOP and
+LAST_CORR, and restarts the root timeout. Dropped and counted frames
+increment the SYNC_DROP counter. A root ignores sync frames of its own root
+ID and of higher IDs.
+
+Timeouts, election and promotion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A follower that accepts nothing for ROOT_TIMEOUT ticks becomes root if
+  CTRL.ROOT_ELIGIBLE is set, and unsynced otherwise.
+* An unsynced root-eligible node becomes root when ROOT_TIMEOUT plus a
+  stagger has passed since enable or since it became unsynced. The stagger
+  is the next LFSR draw masked to BACKOFF_EXP bits, times BACKOFF_UNIT
+  ticks. Nodes enabled together therefore rarely elect at once, and two
+  roots settle by the lower-ID rule.
+* A root-eligible follower whose node ID is lower than the root's promotes
+  itself to root once it is in sync and has accepted eight points from that
+  root since the root was adopted.
+* A new root continues the sequence: its first sync carries the newest
+  accepted sequence plus one (or 1 after an election from unsynced), and is
+  requested in the cycle after it becomes root.
+
+Sending
+~~~~~~~
+
+The root requests a sync every SYNC_PERIOD ticks with the next sequence,
+hop 0 and no backoff. A sync not yet sent when the next period starts is
+replaced by the new one.
+
+An accepted or adopted sync schedules a relay with hop + 1 if hop + 1 is
+below HOP_LIMIT. The relay goes out after a backoff of (LFSR draw masked to
+BACKOFF_EXP bits) × BACKOFF_UNIT ticks. Its request is released only when
+the backoff has expired, the fit of its own point has been applied by the
+timebase, and the node is in sync. A relay whose fit is dropped, or whose
+epoch ends, is dropped with it. A newer accepted sequence replaces a
+pending relay. If the older relay is already committed, it completes or
+aborts without retry, and the new one is requested after it ends.
+
+A CCA abort retries the same frame after a new backoff. After MAX_RETRIES
+retries the frame is dropped and TX_FAIL is raised. At most one relay per
+sequence completes.
+
+The LFSR is 16 bits with the polynomial x\ :sup:`16` + x\ :sup:`14` +
+x\ :sup:`13` + x\ :sup:`11` + 1. It is seeded with NODE_ID (1 if NODE_ID is
+0) when enable is set, and advances by one step per draw.
+
+Regression and fit timing
+-------------------------
+
+Every accepted point is the RX stamp x of the sync frame and its time field
+T. The regression keeps up to eight points of the current epoch and fits a
+line T − x = a + b·(x − x\ :sub:`new`) relative to the newest point. The
+rate is b and the target is A + o\ :sub:`new` + a + b·(A − x\ :sub:`new`),
+with o = T − x.
+
+* A point's fit is applied at local time L + 4003, where L is the local time
+  of the frame's last PSDU byte. A newer point restarts the fit, so only the
+  newest fit is applied.
+* Points older than AGE_LIMIT × 2\ :sup:`16` ticks relative to the newest
+  are dropped first. A point whose offset differs from the newest by more
+  than ±2\ :sup:`31`/64 ticks is dropped.
+* With n = 1 the rate of the previous fit is kept and only the offset is
+  fitted.
+* With n ≥ 4, the point with the largest residual is examined. If its
+  residual exceeds OUTLIER_LIMIT (1/64 tick), it is removed and the line is
+  refitted once. If that point is the newest, it is kept aside as a suspect
+  and the fit uses the older points. If the next newest point is also the
+  worst outlier while a suspect is kept, the older points are dropped and
+  the line is fitted to the suspect and the newest point. Otherwise the
+  suspect is discarded.
+* A fit whose rate does not fit the 30-bit field is dropped, counted in
+  FIT_DROP and raises FIT_DROP. Its relay is dropped.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Reserved bits read as zero and
+ignore writes. Writes to read-only registers are ignored. An access to an
+address not listed gives PSLVERR and reads zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4354_5355
+     - identification
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - major 31:16, minor 15:0
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - 0 ENABLE, 1 ROOT_ELIGIBLE, 2 RELOCK (write 1, reads 0)
+   * - 0x00C
+     - NODE_ID
+     - RW
+     - 0
+     - 15:0 node ID
+   * - 0x010
+     - STATUS
+     - RO
+     - 0
+     - 0 LOCKED, 1 IN_SYNC, 3:2 ROLE (0 unsynced, 1 follower, 2 root),
+       7:4 TABLE_POINTS, 15:8 HOP, 31:16 ROOT_ID
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - interrupt bits, see below
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - interrupt bits
+   * - 0x020
+     - NT_LO
+     - RO
+     - 0
+     - network time 31:0 (16 fraction bits); reading takes the snapshot
+   * - 0x024
+     - NT_HI
+     - RO
+     - 0
+     - snapshot network time 63:32
+   * - 0x028
+     - LOCAL_LO
+     - RO
+     - 0
+     - snapshot local time 31:0
+   * - 0x02C
+     - LOCAL_HI
+     - RO
+     - 0
+     - snapshot local time 47:32 in 15:0
+   * - 0x030
+     - PRESET_LO
+     - RW
+     - 0
+     - local preset 31:0
+   * - 0x034
+     - PRESET_HI
+     - RW
+     - 0
+     - local preset 47:32 in 15:0; a write loads the counter if disabled
+   * - 0x038
+     - RATE
+     - RO
+     - 0
+     - current rate, sign-extended, 2\ :sup:`-40` per tick
+   * - 0x03C
+     - PHASE_ERR
+     - RO
+     - 0
+     - e of the last fit, signed, 1/64 tick, saturated
+   * - 0x040
+     - TX_LATENCY
+     - RW
+     - 0
+     - 23:0, 1/64 tick
+   * - 0x044
+     - RX_LATENCY
+     - RW
+     - 0
+     - 23:0, 1/64 tick
+   * - 0x048
+     - HOP_COMP
+     - RW
+     - 0
+     - 15:0, 1/64 tick
+   * - 0x050
+     - SYNC_PERIOD
+     - RW
+     - 80,000,000
+     - ticks
+   * - 0x054
+     - ROOT_TIMEOUT
+     - RW
+     - 400,000,000
+     - ticks
+   * - 0x058
+     - BACKOFF
+     - RW
+     - 0x0304_0050
+     - 15:0 BACKOFF_UNIT ticks, 19:16 BACKOFF_EXP, 27:24 MAX_RETRIES
+   * - 0x05C
+     - HOP_LIMIT
+     - RW
+     - 8
+     - 7:0
+   * - 0x060
+     - AGE_LIMIT
+     - RW
+     - 0x1_DCD6
+     - 19:0, units of 2\ :sup:`16` ticks (default about 100 s)
+   * - 0x064
+     - OUTLIER_LIMIT
+     - RW
+     - 512
+     - 15:0, 1/64 tick (default 100 ns)
+   * - 0x068
+     - SLEW
+     - RW
+     - 0xFFFF_000C
+     - 4:0 SLEW_SHIFT, 31:16 SLEW_MAX (2\ :sup:`-24` per tick)
+   * - 0x06C
+     - PHASE_ALARM
+     - RW
+     - 80
+     - 15:0, ticks
+   * - 0x070 to 0x07C
+     - TMPL0 to TMPL3
+     - RW
+     - 0
+     - template bytes, byte 4k+j in bits 8j+7:8j of TMPLk
+   * - 0x080
+     - TMPL_MASK
+     - RW
+     - 0
+     - 15:0, bit i set compares byte i
+   * - 0x084
+     - TMPL_CFG
+     - RW
+     - 0
+     - 4:0 TMPL_LEN, 11:8 SRC_OFFSET
+   * - 0x090
+     - STAMP_LO
+     - RO
+     - 0
+     - head stamp 31:0
+   * - 0x094
+     - STAMP_HI
+     - RO
+     - 0
+     - 21:0 head stamp 53:32, 27:24 tag, 28 TX, 31 VALID
+   * - 0x098
+     - STAMP_POP
+     - WO
+     - 0
+     - any write removes the head
+   * - 0x0A0
+     - CMP0_LO
+     - RW
+     - 0
+     - compare value 31:0, ticks
+   * - 0x0A4
+     - CMP0_HI
+     - RW
+     - 0
+     - compare value 47:32 in 15:0
+   * - 0x0A8
+     - CMP0_PERIOD
+     - RW
+     - 0
+     - ticks, 0 for one shot
+   * - 0x0AC
+     - CMP1_LO
+     - RW
+     - 0
+     -
+   * - 0x0B0
+     - CMP1_HI
+     - RW
+     - 0
+     -
+   * - 0x0B4
+     - CMP1_PERIOD
+     - RW
+     - 0
+     -
+   * - 0x0B8
+     - CMP_CTRL
+     - RW
+     - 0
+     - 0 ARM0, 1 ARM1; cleared by a one-shot fire or a step
+   * - 0x0BC
+     - PULSE_WIDTH
+     - RW
+     - 0
+     - 15:0, cycles
+   * - 0x0C0
+     - LAST_HOP
+     - RO
+     - 0
+     - 7:0 hop of the last accepted sync
+   * - 0x0C4
+     - LAST_CORR
+     - RO
+     - 0
+     - correction field of the last accepted sync, 16.16
+   * - 0x0D0
+     - CNT0
+     - RO, write clears
+     - 0
+     - 15:0 SYNC_ACCEPT, 31:16 FCS_ERROR
+   * - 0x0D4
+     - CNT1
+     - RO, write clears
+     - 0
+     - 15:0 TX_DONE, 31:16 CCA_ABORT
+   * - 0x0D8
+     - CNT2
+     - RO, write clears
+     - 0
+     - 15:0 FIT_DROP, 31:16 SYNC_DROP
+   * - 0x0DC
+     - CNT3
+     - RO, write clears
+     - 0
+     - 15:0 RADIO_ERROR
+
+The counters saturate at 0xFFFF. A write to a counter register clears both
+of its counters, and an increment in the same cycle is lost.
+
+Reading NT_LO returns the live network time and, in the same cycle, copies
+the network time and the local time into the snapshot that NT_HI,
+LOCAL_LO and LOCAL_HI return. The snapshot belongs to the edge that ends
+the access phase of the NT_LO read.
+
+Interrupts
+~~~~~~~~~~
+
+``tsu_host_irq`` is high while any bit is set in both IRQ_STATUS and
+IRQ_ENABLE. An event sets its bit in the cycle after it occurs. A
+write-one-to-clear in the cycle in which the bit is set again leaves it set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - LOCK
+     - lock is set
+   * - 1
+     - PHASE_ALARM
+     - a locked fit had \|e\| above PHASE_ALARM
+   * - 2
+     - TIME_STEP
+     - a fit stepped the network time
+   * - 3
+     - CMP0
+     - compare channel 0 fired
+   * - 4
+     - CMP1
+     - compare channel 1 fired
+   * - 5
+     - ROOT_CHANGE
+     - the epoch changed
+   * - 6
+     - TX_FAIL
+     - a frame was dropped after MAX_RETRIES retries
+   * - 7
+     - STAMP_READY
+     - a stamp entry became ready
+   * - 8
+     - STAMP_OVERFLOW
+     - a ready entry was overwritten
+   * - 9
+     - FIT_DROP
+     - a fit was dropped for its rate
+   * - 10
+     - SYNC_ACCEPT
+     - a sync frame was accepted
+
+Enable
+------
+
+Setting CTRL.ENABLE starts the node unsynced and seeds the LFSR. Clearing
+it:
+
+* makes the node unsynced with a new epoch, which flushes the table, drops
+  any pending fit and cancels a pending relay or sync;
+* frees every stamp entry and abandons a frame being received;
+* leaves the timebase running with its lock, rate and compare channels;
+* lets a committed TX frame finish by completion or cca_abort, with its TX
+  time capture intact. No retry follows.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - result
+   * - FCS failure or truncated frame
+     - stamp freed, no point, no relay, FCS_ERROR + 1
+   * - sync frame with a bad length or hop at or above HOP_LIMIT
+     - treated as a non-sync frame, stamp kept for the host
+   * - CCA abort
+     - TX stamp freed, CCA_ABORT + 1, retry after a new backoff, TX_FAIL
+       after MAX_RETRIES
+   * - tx_start or cca_abort with no committed frame, second tx_start, late
+       cca_abort
+     - ignored, RADIO_ERROR + 1
+   * - point during a fit
+     - fit restarted with the new point
+   * - fit with a rate outside the field
+     - dropped, FIT_DROP + 1 and interrupt
+   * - phase error above PHASE_ALARM while locked
+     - PHASE_ALARM, slewing continues, out of sync until a fit within the
+       limit or a relock
+   * - stamp queue full
+     - oldest ready entry overwritten, STAMP_OVERFLOW
+   * - root change
+     - new epoch, table flushed, fit abandoned, relay cancelled, ROOT_CHANGE
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests in one cycle
+     - outcome
+   * - relock write and a fit applying
+     - fit applied with the old lock state, unlocked afterwards
+   * - stamp pop and an entry becoming ready
+     - the old head is popped, the new entry stays
+   * - stamp pop and an allocation with no free entry
+     - the pop frees the head first, no overflow
+   * - W1C of an interrupt bit and its event
+     - the bit stays set
+   * - PRESET_HI write while enabled
+     - register updated, counter not loaded
+   * - compare value write and a fire of that channel
+     - fire with the old value, the written word replaces its half of the
+       reloaded value
+   * - CMP_CTRL write and a fire
+     - armed bit takes the written value
+   * - new point and a fit in progress
+     - the point is written, the fit restarts
+   * - new fit and the pending fit applying
+     - the pending fit applies, the new fit becomes pending
+   * - newer sequence and a relay in backoff
+     - the pending relay is replaced
+   * - newer sequence and a committed relay
+     - the committed frame ends normally, the new relay follows
+   * - cca_abort and the time field reached
+     - the abort wins, the frame ends
+   * - cca_abort and tx_start
+     - the abort wins, the tx_start is ignored
+   * - SFD in the cycle after a frame's last byte
+     - both frames are handled normally
+   * - SFD and a byte
+     - the byte belongs to the previous frame
+   * - counter write and an increment
+     - the counter is cleared, the increment is lost
