@@ -143,4 +143,6 @@ one-cycle event when the last FCS byte is taken, and ``aborted`` is a
 one-cycle event in the cycle after an accepted cca_abort. cty_stamp accepts
 tx_start only while ``active`` and before the first tx_start of the
 attempt, and accepts cca_abort only while ``active`` up to and including the
-capture cycle.
+capture cycle. While TMPL_LEN is outside 3 to 16, cty_txins takes a request
+and ends it at once with the one-cycle ``rejected`` event, without raising
+valid, and cty_flood treats the frame as ended without a retry or a count.

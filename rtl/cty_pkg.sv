@@ -185,6 +185,7 @@ package cty_pkg;
     logic active;
     logic done;
     logic aborted;
+    logic rejected;
   } tx_state_t;
 
   // TX events, stamp to txins

@@ -1,0 +1,11 @@
+rtl/cty_pkg.sv
+rtl/cty_sync_rst.sv
+rtl/cty_rf.sv
+rtl/cty_timebase.sv
+rtl/cty_stamp.sv
+rtl/cty_rxparse.sv
+rtl/cty_txins.sv
+rtl/cty_flood.sv
+rtl/cty_regress.sv
+rtl/cty_regs.sv
+rtl/cty_tsu.sv
