@@ -1,5 +1,13 @@
-"""Build and run cocotb benches on Verilator."""
+"""Build and run cocotb benches on Verilator.
 
+build() compiles a bench once per build folder. It holds a file lock while
+compiling and skips the compile when the sources, parameters and arguments
+are unchanged, so parallel pytest workers share one build.
+"""
+
+import fcntl
+import hashlib
+import json
 import os
 from pathlib import Path
 
@@ -8,10 +16,22 @@ from cocotb_tools.runner import get_results, get_runner
 ROOT = Path(__file__).resolve().parents[2]
 
 
+def _rtl_root():
+    """Repository copy that holds rtl/; a mutant run points it at its copy."""
+    return Path(os.environ.get("CTY_RTL_ROOT", ROOT))
+
+
+def _build_root(build_dir):
+    """Move a build folder under CTY_BUILD_ROOT when that is set."""
+    root = os.environ.get("CTY_BUILD_ROOT")
+    return Path(root) / Path(build_dir).name if root else Path(build_dir)
+
+
 def read_filelist(name):
     """Return the sources of a .f file, paths relative to the repository."""
-    lines = (ROOT / name).read_text().split()
-    return [ROOT / line for line in lines if not line.startswith("//")]
+    base = _rtl_root()
+    lines = (base / name).read_text().split()
+    return [base / line for line in lines if not line.startswith("//")]
 
 
 def design_sources(checkers=True):
@@ -21,9 +41,21 @@ def design_sources(checkers=True):
     return sources
 
 
+def _fingerprint(toplevel, sources, parameters, args):
+    digest = hashlib.sha256()
+    digest.update(json.dumps([toplevel, sorted(parameters.items()), args]).encode())
+    for source in sources:
+        digest.update(str(source).encode())
+        digest.update(Path(source).read_bytes())
+    return digest.hexdigest()
+
+
 def build(toplevel, sources, build_dir, parameters=None, extra_args=()):
-    """Compile one bench; returns the runner. Rebuilds only what changed."""
+    """Compile one bench unless an identical build exists; returns the runner."""
     runner = get_runner("verilator")
+    parameters = parameters or {}
+    build_dir = _build_root(build_dir)
+    build_dir.mkdir(parents=True, exist_ok=True)
     args = [
         "--assert",
         "-Wno-fatal",
@@ -40,22 +72,35 @@ def build(toplevel, sources, build_dir, parameters=None, extra_args=()):
     ]
     if os.environ.get("CTY_COVERAGE"):
         args += ["--coverage-line", "--coverage-user"]
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        build_args=args,
-        parameters=parameters or {},
-        timescale=("1ns", "1fs"),
-    )
+    stamp = build_dir / "build.fingerprint"
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        fingerprint = _fingerprint(toplevel, sources, parameters, args)
+        if stamp.exists() and stamp.read_text() == fingerprint:
+            return runner
+        runner.build(
+            sources=[str(s) for s in sources],
+            hdl_toplevel=toplevel,
+            build_dir=str(build_dir),
+            build_args=args,
+            parameters=parameters,
+            timescale=("1ns", "1fs"),
+        )
+        stamp.write_text(fingerprint)
     return runner
 
 
-def run(runner, toplevel, test_module, testcase, build_dir, seed=1, test_dir=None):
+def run(runner, toplevel, test_module, testcase, build_dir, seed=1, test_dir=None,
+        extra_env=None):
     """Run one cocotb test and return (passed, failed)."""
-    build_dir = Path(build_dir)
-    test_dir = Path(test_dir or build_dir / f"run_{testcase}")
+    build_dir = _build_root(build_dir)
+    test_dir = Path(test_dir) if test_dir and not os.environ.get("CTY_BUILD_ROOT") \
+        else build_dir / f"run_{testcase}"
     test_dir.mkdir(parents=True, exist_ok=True)
+    env = {"PYTHONPATH": os.pathsep.join(
+        [str(ROOT / "dv"), str(ROOT / "dv" / "tb"), str(ROOT / "dv" / "tests"),
+         os.environ.get("PYTHONPATH", "")])}
+    env.update(extra_env or {})
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -63,6 +108,7 @@ def run(runner, toplevel, test_module, testcase, build_dir, seed=1, test_dir=Non
         build_dir=str(build_dir),
         test_dir=str(test_dir),
         seed=seed,
+        extra_env=env,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         timescale=("1ns", "1fs"),
     )

@@ -1,0 +1,212 @@
+"""Mutation runs on copies of the RTL.
+
+draw: pick new lines with shuf on a fixed seed and append rows to
+      mutants.csv. Existing rows are never redrawn.
+run:  apply each active row to a copy of rtl/ under build/mutants/<id>/ and
+      run its catching test there. A row is killed when that test fails.
+
+The mutants are deliberate test bugs. They are applied to copies only and
+never to the product RTL.
+"""
+
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.csv")
+ACTIVE = Path(__file__).with_name("active_units.txt")
+BUILD = ROOT / "build" / "mutants"
+SEED = "clarity-tsu-mutants"
+TOTAL = 30
+TIMEOUT = 900
+
+UNITS = ["timebase", "stamp", "rxparse", "txins", "flood", "regress", "regs"]
+
+# Operators in fixed order; a line takes the first that applies
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    ("<=", "<"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("!", ""),
+    ("~", ""),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|enable|armed|locked|pending|busy|active|"
+    r"done|abort|start|fire|pop|flush|restart|role)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localparam|"
+                  r"parameter|typedef|assert|assume|cover|bind|`)")
+
+
+def unit_files(unit):
+    return sorted((ROOT / "rtl").glob(f"cty_{unit}*.sv"))
+
+
+def candidates():
+    """Return (kind, file, line number, text, old, new) for every mutable line."""
+    rows = []
+    for unit in UNITS:
+        for path in unit_files(unit):
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                if SKIP.match(text) or "<=" not in text and "=" not in text \
+                        and "if" not in text:
+                    continue
+                code = text.split("//")[0]
+                for old, new in OPERATORS:
+                    if old == "<=" and re.search(r"\w\s*<=", code) and "if" not in code:
+                        continue
+                    if old in code:
+                        kind = "control" if CONTROL_WORDS.search(code) else "data"
+                        rows.append((unit, kind, path.relative_to(ROOT).as_posix(),
+                                     number, code.strip(), old, new))
+                        break
+    return rows
+
+
+def shuffled(items):
+    """Shuffle with GNU shuf on a fixed random source."""
+    lines = "\n".join(f"{i}" for i in range(len(items)))
+    seed_stream = subprocess.run(
+        ["bash", "-c", f"yes {SEED} | head -c 1048576"],
+        capture_output=True, check=True).stdout
+    seed_file = BUILD / "seed.bin"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    seed_file.write_bytes(seed_stream)
+    out = subprocess.run(["shuf", f"--random-source={seed_file}"],
+                         input=lines, text=True, capture_output=True, check=True)
+    return [items[int(i)] for i in out.stdout.split()]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
+
+
+def write_table(rows):
+    fields = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs. Each row is applied to a copy of rtl/ "
+                     "and run against its test; the product RTL is never changed.\n")
+        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def default_test(unit):
+    tests = {
+        "regress": "dv/unit/regress/test_regress.py",
+        "flood": "dv/test_network.py",
+    }
+    return tests.get(unit, "dv/test_radio.py")
+
+
+def draw():
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = [c for c in candidates() if (c[2], str(c[3])) not in taken]
+    need_control = TOTAL // 2 - sum(r["kind"] == "control" for r in rows)
+    need_data = TOTAL - TOTAL // 2 - sum(r["kind"] == "data" for r in rows)
+    next_id = len(rows) + 1
+    for unit, kind, path, number, code, old, new in shuffled(pool):
+        if kind == "control" and need_control > 0:
+            need_control -= 1
+        elif kind == "data" and need_data > 0:
+            need_data -= 1
+        else:
+            continue
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
+                     "line": number, "old": old, "new": new, "test": default_test(unit)})
+        next_id += 1
+    write_table(rows)
+    print(f"table holds {len(rows)} rows")
+
+
+def apply(row, copy):
+    """Copy rtl/ and apply one row; False when its line no longer holds the text."""
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index].split("//")[0]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    return True
+
+
+def run_one(row):
+    copy = BUILD / row["id"]
+    if not apply(row, copy):
+        return row["id"], "line gone"
+    files = [str(copy / f) for f in (copy / "rtl/cty_tsu.f").read_text().split()]
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                           "-Wno-style", "--top-module", "cty_tsu", *files],
+                          capture_output=True, cwd=copy)
+    if lint.returncode != 0:
+        return row["id"], "does not build"
+    env = dict(os.environ, CTY_RTL_ROOT=str(copy), CTY_BUILD_ROOT=str(copy / "build"))
+    print(f"{row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'",
+          flush=True)
+    try:
+        test = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q",
+                               "-p", "no:cacheprovider", row["test"]],
+                              cwd=ROOT, env=env, capture_output=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout"
+    return row["id"], "killed" if test.returncode != 0 else "survived"
+
+
+def run():
+    active = set(ACTIVE.read_text().split()) if ACTIVE.exists() else set()
+    rows = [r for r in read_table() if r["unit"] in active]
+    if not rows:
+        print("no active mutant rows")
+        return 1
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        results = list(pool.map(run_one, rows))
+    waived = {}
+    waiver_file = Path(__file__).with_name("waived.txt")
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                waived[name] = reason
+    bad = 0
+    for name, outcome in results:
+        note = ""
+        if outcome != "killed" and name in waived:
+            note = f" (waived: {waived[name]})"
+        elif outcome != "killed":
+            bad += 1
+        print(f"MUTANT {name} {outcome}{note}")
+    print(f"mutants: {sum(o == 'killed' for _, o in results)} killed of {len(results)}")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    command = sys.argv[1] if len(sys.argv) > 1 else "run"
+    if command == "draw":
+        draw()
+    else:
+        sys.exit(run())

@@ -1,0 +1,23 @@
+# Clarity-TSU on IHP SG13G2, stock OpenROAD flow
+
+export DESIGN_NAME     ?= cty_tsu
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export PLATFORM        = ihp-sg13g2
+
+export SYN_DIR         := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export REPO_DIR        := $(abspath $(SYN_DIR)/..)
+export VERILOG_FILES   = $(foreach f,$(shell cat $(REPO_DIR)/rtl/cty_tsu.f),$(REPO_DIR)/$(f))
+export SDC_FILE        = $(SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+export CORNERS            = slow fast
+export HOLD_SLACK_MARGIN  = 0.2
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY    = 0.60
+export CORE_MARGIN      = 20
+export USE_FILL         = 1
+export TNS_END_PERCENT  = 100

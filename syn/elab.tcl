@@ -1,0 +1,13 @@
+# Elaboration checks
+
+hierarchy -check -top cty_tsu
+proc
+opt_clean
+
+# Reject inferred latches
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+
+# Reject loops, undriven and multiply driven nets
+flatten
+opt_clean
+check -assert
