@@ -1,0 +1,90 @@
+Integration guide
+=================
+
+Clarity-TSU is placed beside the O-QPSK demodulator and the host bus bridge,
+and all three run on the same 80 MHz clock. No signal crosses a clock
+domain, so the block contains no synchronizer other than the one on its
+reset.
+
+Files
+-----
+
+The design is listed in ``rtl/cty_tsu.f`` in compile order, with
+``cty_pkg.sv`` first. The bound assertion checkers are listed in
+``rtl/chk/cty_chk.f``. Add them to simulation builds, and leave them out of
+synthesis. Software includes ``include/cty_tsu_regs.h``.
+
+Clock and reset
+---------------
+
+``clk`` must be the same 80 MHz clock that drives the demodulator, because
+the SFD phase word is measured in its ticks. ``rst_n`` can be asserted
+asynchronously at any time. The block releases its internal reset two edges
+after ``rst_n`` rises. During reset ``pready`` is low, so a bridge that
+waits for ``pready`` simply stalls.
+
+Connecting the radio
+--------------------
+
+Connect the demodulator's SFD strobe, its phase word and its byte strobes
+directly. The phase word must follow the sign convention of the interface
+specification, where a larger value means an earlier SFD.
+
+On the TX side, the radio must not take any byte at or beyond the time field
+before it has given tx_start, and it must give either tx_start or
+cca_abort for every frame whose valid it has seen. A radio that can abort
+after the SFD has gone on air is not supported.
+
+Bring-up
+--------
+
+1. Program the header template (TMPL0 to TMPL3, TMPL_MASK, TMPL_CFG) with
+   the MAC header of your sync frames. Write the node's short address into
+   the source address bytes of the template and mask those bytes out.
+2. Program NODE_ID, TX_LATENCY, RX_LATENCY and HOP_COMP.
+3. Adjust the flood timing (SYNC_PERIOD, ROOT_TIMEOUT, BACKOFF, HOP_LIMIT)
+   to your mesh. Every node of a mesh should use the same values.
+4. Set CTRL.ROOT_ELIGIBLE on nodes that may become root, then set
+   CTRL.ENABLE.
+5. Wait for LOCK, then arm the compare channels.
+
+Calibration
+-----------
+
+TX_LATENCY and RX_LATENCY describe the radio, not the TSU, and are
+measured once per radio design.
+
+1. Build two nodes on a cable with a known delay.
+2. Make node A root and node B a follower, with HOP_COMP at zero.
+3. Program compare channel 0 on both nodes to the same network time with a
+   period and a pulse width, and measure the time from A's pulse to B's
+   pulse over many periods.
+4. The mean of that difference, less the cable delay, is the remaining
+   latency error of the pair. Correct RX_LATENCY by it, in 1/64 tick, and
+   repeat until the mean is within your budget.
+5. Set HOP_COMP to the propagation delay you expect over the air in your
+   plant, in 1/64 tick (about 0.27 units per metre).
+
+The TX latency is set so that TX_LATENCY/64 ticks after tx_start the SFD is
+on air. Measure it once on the bench by triggering on tx_start and on the
+SFD at the antenna.
+
+Phase alarm
+-----------
+
+A locked node never steps its network time. If a fit finds a phase error
+above PHASE_ALARM, the node raises PHASE_ALARM, keeps slewing and stops
+relaying. Your software should answer the alarm by writing CTRL.RELOCK,
+after which the next fit steps the network time. This is the expected path
+when the root reboots or when two meshes merge. After the step, TIME_STEP
+is raised and both compare channels are disarmed, so re-arm them in the new
+time.
+
+Stamps for software
+-------------------
+
+Every frame with a good FCS leaves a stamp in the queue, and so does every
+completed transmission. Read STAMP_LO and STAMP_HI, check STAMP_HI.VALID,
+and write STAMP_POP. The RX tag counts SFDs and lets you match a stamp to a
+frame delivered by your MAC. If you do not read stamps, the queue keeps the
+four newest and sets STAMP_OVERFLOW, which you can leave masked.
