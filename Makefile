@@ -28,7 +28,7 @@ lint:
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -p "read_slang --top $(TOP) $(RTL); tcl syn/elab.tcl"
+	yosys -q -l $(BUILD)/elab/elab.log -p "read_slang --top $(TOP) $(RTL); script syn/elab.ys"
 
 test:
 	@mkdir -p $(BUILD)

@@ -545,7 +545,9 @@ with o = T − x.
   the line is fitted to the suspect and the newest point. Otherwise the
   suspect is discarded.
 * A fit whose rate does not fit the 30-bit field is dropped, counted in
-  FIT_DROP and raises FIT_DROP. Its relay is dropped.
+  FIT_DROP and raises FIT_DROP. Its relay is dropped. A point that is
+  rejected so that no fit results (its offset out of range) is handled
+  the same way.
 
 Registers
 ---------
@@ -844,7 +846,7 @@ write-one-to-clear in the cycle in which the bit is set again leaves it set.
      - a ready entry was overwritten
    * - 9
      - FIT_DROP
-     - a fit was dropped for its rate
+     - a fit was dropped (rate outside the field, or point rejected)
    * - 10
      - SYNC_ACCEPT
      - a sync frame was accepted

@@ -3,3 +3,7 @@
 // Widths, offsets and sizes in cty_pkg serve the testbench and the software
 // header as well, so not every one is read by the RTL
 lint_off -rule UNUSEDPARAM -file "*/cty_pkg.sv"
+
+// The tx_stamp_t field abort is a C library name; Verilator mangles it in
+// the generated model, so the warning has no effect on the build
+lint_off -rule SYMRSVDWORD -file "*/cty_pkg.sv"

@@ -1,0 +1,139 @@
+// Clarity-TSU register checker
+
+// Assertions sample the asynchronous reset at the clock on purpose
+// verilator lint_off SYNCASYNCNET
+module cty_regs_chk
+  import cty_pkg::*;
+#(
+    parameter int unsigned NUM_IRQ = 11,
+    parameter int unsigned NUM_CNT = 7
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      psel,
+    input logic                                      penable,
+    input logic                                      pwrite,
+    input logic          [APB_ADDR_W-1:0]            paddr,
+    input logic          [APB_DATA_W-1:0]            pwdata,
+    input logic          [APB_DATA_W-1:0]            prdata,
+    input logic                                      pready,
+    input logic                                      pslverr,
+    input logic                                      regs_host_irq,
+    // Only the command strobes are checked, not the data they carry
+    // verilator lint_off UNUSEDSIGNAL
+    input timebase_cmd_t                             regs_timebase_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                      regs_stamp_pop,
+    input logic          [   NUM_IRQ-1:0]            irq_event,
+    input logic          [   NUM_IRQ-1:0]            irq_status_q,
+    input logic          [   NUM_IRQ-1:0]            irq_enable_q,
+    input logic          [   NUM_CNT-1:0]            count_inc,
+    input logic          [   NUM_CNT-1:0]            count_clear,
+    input logic          [   NUM_CNT-1:0][CNT_W-1:0] count_q
+);
+
+  logic access;
+  logic write_access;
+  logic command;
+
+  assign access = psel && penable;
+  assign write_access = access && pwrite && pready;
+  assign command = regs_timebase_cmd.relock || regs_timebase_cmd.preset ||
+      (|regs_timebase_cmd.cmp_lo_write) || (|regs_timebase_cmd.cmp_hi_write) ||
+      (|regs_timebase_cmd.cmp_period_write) || (|regs_timebase_cmd.arm_write) ||
+      regs_stamp_pop;
+
+  // APB master protocol
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel && $past(
+      psel && (!penable || !pready)
+  ));
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (psel && !penable) |=> (psel && penable));
+
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && (!pwrite || $stable(
+      pwdata
+  )));
+
+  // Ready only outside reset
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  a_pready_after_reset :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> pready);
+
+  // Response only in the access phase
+  a_pslverr_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
+
+  a_prdata_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == '0);
+
+  // Commands only from a write access
+  a_command_write :
+  assert property (@(posedge clk) disable iff (!rst_n) command |-> write_access);
+
+  // Interrupt follows status and enable
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n |-> !regs_host_irq);
+
+  a_irq_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_host_irq == |(irq_status_q & irq_enable_q));
+
+  a_event_sets_status :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ($past(
+      irq_event
+  ) & ~irq_status_q) == '0);
+
+  // Counters clear, step by one or saturate
+  for (genvar i = 0; i < NUM_CNT; i++) begin : g_count
+    a_count_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) count_clear[i] |=> count_q[i] == '0);
+
+    a_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !count_clear[i] && count_inc[i] && !(&count_q[i]) |=>
+        count_q[i] == $past(
+        count_q[i]
+    ) + 1'b1);
+
+    a_count_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !count_clear[i] && (!count_inc[i] || (&count_q[i])) |=> $stable(
+        count_q[i]
+    ));
+  end
+
+endmodule
+// verilator lint_on SYNCASYNCNET
+
+bind cty_regs cty_regs_chk u_regs_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .paddr            (paddr),
+    .pwdata           (pwdata),
+    .prdata           (prdata),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .regs_host_irq    (regs_host_irq),
+    .regs_timebase_cmd(regs_timebase_cmd),
+    .regs_stamp_pop   (regs_stamp_pop),
+    .irq_event        (irq_event),
+    .irq_status_q     (irq_status_q),
+    .irq_enable_q     (irq_enable_q),
+    .count_inc        (count_inc),
+    .count_clear      (count_clear),
+    .count_q          (count_q)
+);
