@@ -1,0 +1,123 @@
+// Clarity-TSU flood checker
+
+module cty_flood_chk
+  import cty_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic          [EPOCH_W-1:0] flood_all_epoch,
+    // The checker reads only some fields of these structs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                        flood_timebase_root,
+    input point_t                      flood_regress_point,
+    input logic                        flood_txins_req_valid,
+    input tx_req_t                     flood_txins_req,
+    input logic                        txins_flood_req_ready,
+    input tx_state_t                   txins_flood_state,
+    input flood_status_t               flood_regs_status
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Disable the properties from a flop, because a disable on the reset net
+  // itself counts as a synchronous use of an asynchronous reset.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Track the frame in flight and the last completed one
+  logic               taken_q;
+  logic [EPOCH_W-1:0] taken_epoch_q;
+  logic [  SEQ_W-1:0] taken_seq_q;
+  logic               completed_q;
+  logic [EPOCH_W-1:0] completed_epoch_q;
+  logic [  SEQ_W-1:0] completed_seq_q;
+  logic               repeat_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q           <= 1'b0;
+      taken_epoch_q     <= '0;
+      taken_seq_q       <= '0;
+      completed_q       <= 1'b0;
+      completed_epoch_q <= '0;
+      completed_seq_q   <= '0;
+    end else begin
+      if (flood_txins_req_valid && txins_flood_req_ready) begin
+        taken_q       <= 1'b1;
+        taken_epoch_q <= flood_all_epoch;
+        taken_seq_q   <= flood_txins_req.seq;
+      end
+      if (txins_flood_state.done && taken_q) begin
+        completed_q       <= 1'b1;
+        completed_epoch_q <= taken_epoch_q;
+        completed_seq_q   <= taken_seq_q;
+      end
+    end
+  end
+
+  assign repeat_done = completed_q && (completed_epoch_q == taken_epoch_q)
+      && (completed_seq_q == taken_seq_q);
+
+  // TX request handshake
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+    flood_txins_req_valid && !txins_flood_req_ready
+    |=> flood_txins_req_valid && $stable(
+      flood_txins_req
+  ));
+
+  a_req_idle_in_reset :
+  assert property (@(posedge clk) !out_of_reset_q |-> !flood_txins_req_valid);
+
+  // One completed frame per epoch and sequence
+  a_one_completion :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+    txins_flood_state.done && taken_q |-> !repeat_done);
+
+  // Points carry the current epoch
+  a_point_epoch :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+    flood_regress_point.valid |-> flood_regress_point.epoch == flood_all_epoch);
+
+  // Roles
+  a_role_legal :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+    flood_regs_status.role inside {ROLE_UNSYNCED, ROLE_FOLLOWER, ROLE_ROOT});
+
+  a_root_flag :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+    flood_timebase_root == (flood_regs_status.role == ROLE_ROOT));
+
+  a_root_hop :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+    flood_timebase_root |-> flood_regs_status.hop == '0);
+
+  // Coverage of the send paths
+  c_abort_then_take :
+  cover property (@(posedge clk) disable iff (!out_of_reset_q)
+    txins_flood_state.aborted ##[1:$] flood_txins_req_valid && txins_flood_req_ready);
+
+  c_request_waits :
+  cover property (@(posedge clk) disable iff (!out_of_reset_q)
+    flood_txins_req_valid && !txins_flood_req_ready);
+
+endmodule
+
+bind cty_flood cty_flood_chk u_flood_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .flood_all_epoch      (flood_all_epoch),
+    .flood_timebase_root  (flood_timebase_root),
+    .flood_regress_point  (flood_regress_point),
+    .flood_txins_req_valid(flood_txins_req_valid),
+    .flood_txins_req      (flood_txins_req),
+    .txins_flood_req_ready(txins_flood_req_ready),
+    .txins_flood_state    (txins_flood_state),
+    .flood_regs_status    (flood_regs_status)
+);

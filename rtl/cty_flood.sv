@@ -1,0 +1,511 @@
+// Clarity-TSU flood protocol
+
+module cty_flood
+  import cty_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration
+    input logic       regs_flood_enable,
+    input flood_cfg_t regs_flood_cfg,
+
+    // Received syncs and regression points
+    input  sync_rx_t               stamp_flood_sync,
+    output logic     [EPOCH_W-1:0] flood_all_epoch,
+    output logic                   flood_timebase_root,
+    output point_t                 flood_regress_point,
+
+    // Fit outcomes and timebase state
+    // The regression only drops, the timebase only applies, and lock alone
+    // never gates a relay, so those bits are left unread.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fit_event_t  regress_flood_fit,
+    input fit_event_t  timebase_flood_fit,
+    input sync_state_t timebase_flood_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // TX request
+    output logic      flood_txins_req_valid,
+    output tx_req_t   flood_txins_req,
+    input  logic      txins_flood_req_ready,
+    // The frame end events alone track the frame, so active is left unread.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tx_state_t txins_flood_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Status and events
+    output flood_status_t flood_regs_status,
+    output flood_events_t flood_regs_events
+);
+
+  localparam int unsigned LFSR_W = 16;
+  localparam int unsigned SLOT_W = LFSR_W;
+  localparam int unsigned ACCEPT_W = 4;
+  localparam int unsigned STALE_W = TIMER_W + 1;
+  localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
+
+  // State registers
+  logic                               enable_q;
+  role_e                              role_q;
+  role_e                              role_d;
+  logic          [     NODE_ID_W-1:0] root_id_q;
+  logic          [     NODE_ID_W-1:0] root_id_d;
+  logic          [         SEQ_W-1:0] seq_q;
+  logic          [         SEQ_W-1:0] seq_d;
+  logic          [     NODE_ID_W-1:0] parent_q;
+  logic          [     NODE_ID_W-1:0] parent_d;
+  logic          [         HOP_W-1:0] parent_hop_q;
+  logic          [         HOP_W-1:0] parent_hop_d;
+  logic          [       EPOCH_W-1:0] epoch_q;
+  logic          [    POINT_ID_W-1:0] point_id_q;
+  logic          [      ACCEPT_W-1:0] accepted_q;
+  logic          [         HOP_W-1:0] last_hop_q;
+  corr_t                              last_corr_q;
+  logic          [       TIMER_W-1:0] timer_q;
+  logic          [       TIMER_W-1:0] timer_d;
+  logic          [        LFSR_W-1:0] lfsr_q;
+
+  // Point register
+  logic                               point_valid_q;
+  stamp_t                             point_x_q;
+  air_time_t                          point_t_q;
+
+  // Send slot
+  logic                               slot_valid_q;
+  logic                               slot_valid_d;
+  logic                               slot_fit_q;
+  logic                               flight_q;
+  logic                               retry_ok_q;
+  logic                               raised_q;
+  logic          [       RETRY_W-1:0] retries_q;
+  logic          [    POINT_ID_W-1:0] slot_id_q;
+  tx_req_t                            slot_q;
+  tx_req_t                            slot_d;
+  logic          [        SLOT_W-1:0] backoff_slots_q;
+  logic          [        SLOT_W-1:0] backoff_slots_d;
+  logic          [BACKOFF_UNIT_W-1:0] backoff_unit_q;
+  logic          [BACKOFF_UNIT_W-1:0] backoff_unit_d;
+
+  flood_events_t                      events_q;
+  flood_events_t                      events_d;
+
+  // Enable edges
+  logic                               enable_rise;
+  logic                               enable_fall;
+
+  assign enable_rise = regs_flood_enable && !enable_q;
+  assign enable_fall = !regs_flood_enable && enable_q;
+
+  // Timer thresholds
+  logic [TIMER_W-1:0] timer_limit;
+  logic [STALE_W-1:0] stale_limit;
+  logic               timer_due;
+  logic               parent_stale;
+
+  assign timer_limit = (role_q == ROLE_ROOT) ? regs_flood_cfg.sync_period : regs_flood_cfg.root_timeout;
+  assign stale_limit = {1'b0, regs_flood_cfg.sync_period} + {2'b0, regs_flood_cfg.sync_period[TIMER_W-1:1]};
+  assign timer_due = timer_q >= timer_limit;
+  assign parent_stale = {1'b0, timer_q} >= stale_limit;
+
+  // Compare the received sync
+  sync_fields_t             sync_fields;
+  logic                     sync_in;
+  logic                     root_own;
+  logic                     root_lower;
+  logic                     root_same;
+  logic         [SEQ_W-1:0] seq_diff;
+  logic                     seq_newer;
+  logic                     seq_same;
+  logic                     from_parent;
+  logic                     hop_not_worse;
+  logic                     hop_better;
+  logic         [  HOP_W:0] relay_hop;
+  logic                     relay_allowed;
+
+  assign sync_fields = stamp_flood_sync.fields;
+  assign sync_in = stamp_flood_sync.valid && regs_flood_enable && enable_q
+      && (sync_fields.hop < regs_flood_cfg.hop_limit);
+  assign root_own = sync_fields.root == regs_flood_cfg.node_id;
+  assign root_lower = sync_fields.root < root_id_q;
+  assign root_same = sync_fields.root == root_id_q;
+  assign seq_diff = sync_fields.seq - seq_q;
+  assign seq_newer = (seq_diff != '0) && !seq_diff[SEQ_W-1];
+  assign seq_same = seq_diff == '0;
+  assign from_parent = sync_fields.src == parent_q;
+  assign hop_not_worse = sync_fields.hop <= parent_hop_q;
+  assign hop_better = sync_fields.hop < parent_hop_q;
+  assign relay_hop = {1'b0, sync_fields.hop} + 1'b1;
+  assign relay_allowed = relay_hop < {1'b0, regs_flood_cfg.hop_limit};
+
+  // Classify the received sync
+  logic sync_adopt;
+  logic sync_accept;
+  logic sync_drop;
+  logic sync_switch;
+  logic sync_take;
+
+  always_comb begin
+    sync_adopt  = 1'b0;
+    sync_accept = 1'b0;
+    sync_drop   = 1'b0;
+    sync_switch = 1'b0;
+    if (sync_in) begin
+      if (!stamp_flood_sync.stamp_found || root_own) begin
+        sync_drop = 1'b1;
+      end else if (role_q == ROLE_UNSYNCED || root_lower) begin
+        sync_adopt = 1'b1;
+      end else if (role_q == ROLE_ROOT || !root_same) begin
+        sync_drop = 1'b1;
+      end else if (seq_newer) begin
+        sync_accept = from_parent || hop_not_worse || parent_stale;
+      end else if (seq_same) begin
+        sync_switch = hop_better;
+      end else begin
+        sync_drop = 1'b1;
+      end
+    end
+  end
+
+  assign sync_take = sync_adopt || sync_accept;
+
+  // Hold the offered request
+  logic slot_hold;
+  logic request_taken;
+  logic backoff_expired;
+  logic release_ok;
+
+  assign backoff_expired = backoff_slots_q == '0;
+  assign release_ok = backoff_expired && slot_fit_q
+      && (role_q == ROLE_ROOT || timebase_flood_state.in_sync);
+  assign flood_txins_req_valid = slot_valid_q && !flight_q && (raised_q || release_ok);
+  assign flood_txins_req = slot_q;
+  assign slot_hold = flood_txins_req_valid && !txins_flood_req_ready;
+  assign request_taken = flood_txins_req_valid && txins_flood_req_ready;
+
+  // Role changes
+  logic             promote_ready;
+  logic [SEQ_W-1:0] seq_next;
+  logic             epoch_step;
+  logic             timer_restart;
+  logic             stagger_load;
+  logic             root_sync;
+
+  assign promote_ready = regs_flood_cfg.root_eligible && timebase_flood_state.in_sync
+      && (regs_flood_cfg.node_id < root_id_q) && accepted_q[ACCEPT_W-1];
+  assign seq_next = ((role_q == ROLE_UNSYNCED) ? '0 : seq_q) + 1'b1;
+
+  always_comb begin
+    role_d        = role_q;
+    root_id_d     = root_id_q;
+    seq_d         = seq_q;
+    parent_d      = parent_q;
+    parent_hop_d  = parent_hop_q;
+    epoch_step    = 1'b0;
+    timer_restart = 1'b0;
+    stagger_load  = 1'b0;
+    root_sync     = 1'b0;
+
+    if (enable_fall) begin
+      role_d     = ROLE_UNSYNCED;
+      epoch_step = 1'b1;
+    end else if (enable_rise) begin
+      timer_restart = 1'b1;
+      stagger_load  = 1'b1;
+    end else if (sync_take) begin
+      role_d        = ROLE_FOLLOWER;
+      root_id_d     = sync_fields.root;
+      seq_d         = sync_fields.seq;
+      parent_d      = sync_fields.src;
+      parent_hop_d  = sync_fields.hop;
+      epoch_step    = sync_adopt;
+      timer_restart = 1'b1;
+    end else if (sync_switch) begin
+      parent_d     = sync_fields.src;
+      parent_hop_d = sync_fields.hop;
+    end else if (regs_flood_enable && !slot_hold) begin
+      // Timeouts, election, promotion and the root period wait while a
+      // request is offered and not taken, so the offered frame stays intact.
+      case (role_q)
+        ROLE_FOLLOWER: begin
+          if (promote_ready || (timer_due && regs_flood_cfg.root_eligible)) begin
+            role_d    = ROLE_ROOT;
+            root_id_d = regs_flood_cfg.node_id;
+            seq_d     = seq_next;
+            root_sync = 1'b1;
+          end else if (timer_due) begin
+            role_d       = ROLE_UNSYNCED;
+            stagger_load = 1'b1;
+          end
+          epoch_step    = promote_ready || timer_due;
+          timer_restart = promote_ready || timer_due;
+        end
+        ROLE_UNSYNCED: begin
+          if (regs_flood_cfg.root_eligible && timer_due && backoff_expired) begin
+            role_d        = ROLE_ROOT;
+            root_id_d     = regs_flood_cfg.node_id;
+            seq_d         = seq_next;
+            root_sync     = 1'b1;
+            epoch_step    = 1'b1;
+            timer_restart = 1'b1;
+          end
+        end
+        ROLE_ROOT: begin
+          if (timer_due) begin
+            seq_d         = seq_next;
+            root_sync     = 1'b1;
+            timer_restart = 1'b1;
+          end
+        end
+        default: begin
+          role_d = ROLE_UNSYNCED;
+        end
+      endcase
+    end
+  end
+
+  // Count ticks since the last restart
+  always_comb begin
+    if (!regs_flood_enable) begin
+      timer_d = '0;
+    end else if (timer_restart) begin
+      timer_d = TIMER_W'(1'b1);
+    end else if (timer_q != '1) begin
+      timer_d = timer_q + 1'b1;
+    end else begin
+      timer_d = timer_q;
+    end
+  end
+
+  // Draw from the LFSR
+  logic [LFSR_W-1:0] lfsr_base;
+  logic [LFSR_W-1:0] lfsr_draw;
+  logic [LFSR_W-1:0] backoff_mask;
+  logic              relay_write;
+  logic              slot_write;
+  logic              slot_drop;
+  logic              fit_applied;
+  logic              fit_dropped;
+  logic              retry_allowed;
+  logic              retry_start;
+  logic              retry_fail;
+  logic              draw_en;
+
+  always_comb begin
+    if (enable_rise) begin
+      lfsr_base = (regs_flood_cfg.node_id == '0) ? LFSR_W'(1) : regs_flood_cfg.node_id;
+    end else begin
+      lfsr_base = lfsr_q;
+    end
+    lfsr_draw = {lfsr_base[LFSR_W-2:0], ^(lfsr_base & LFSR_TAPS)};
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < LFSR_W; i++) begin
+      backoff_mask[i] = i < 32'(regs_flood_cfg.backoff_exp);
+    end
+  end
+
+  // Replace, cancel or retry the slot
+  assign fit_applied = timebase_flood_fit.applied && (timebase_flood_fit.epoch == epoch_q)
+      && (timebase_flood_fit.id == slot_id_q);
+  assign fit_dropped = regress_flood_fit.dropped && (regress_flood_fit.epoch == epoch_q)
+      && (regress_flood_fit.id == slot_id_q) && slot_valid_q && !slot_fit_q;
+  assign relay_write = !slot_hold && sync_take && relay_allowed;
+  assign slot_write = relay_write || root_sync;
+  assign slot_drop = !slot_hold && (epoch_step || sync_take || fit_dropped);
+  assign retry_allowed = flight_q && txins_flood_state.aborted && retry_ok_q && !slot_write
+      && !slot_drop && regs_flood_enable && enable_q;
+  assign retry_start = retry_allowed && (retries_q < regs_flood_cfg.max_retries);
+  assign retry_fail = retry_allowed && (retries_q >= regs_flood_cfg.max_retries);
+  assign draw_en = relay_write || retry_start || stagger_load;
+
+  always_comb begin
+    if (slot_write) begin
+      slot_valid_d = 1'b1;
+    end else if (slot_drop) begin
+      slot_valid_d = 1'b0;
+    end else if (retry_start) begin
+      slot_valid_d = 1'b1;
+    end else if (request_taken) begin
+      slot_valid_d = 1'b0;
+    end else begin
+      slot_valid_d = slot_valid_q;
+    end
+  end
+
+  always_comb begin
+    if (relay_write) begin
+      slot_d.root = sync_fields.root;
+      slot_d.seq  = sync_fields.seq;
+      slot_d.hop  = relay_hop[HOP_W-1:0];
+      slot_d.corr = sync_fields.corr;
+    end else begin
+      slot_d.root = regs_flood_cfg.node_id;
+      slot_d.seq  = seq_next;
+      slot_d.hop  = '0;
+      slot_d.corr = '0;
+    end
+  end
+
+  // Count the backoff in whole units
+  logic backoff_load;
+  logic backoff_count;
+
+  assign backoff_load = slot_write || retry_start || stagger_load;
+  assign backoff_count = regs_flood_enable && !backoff_expired
+      && (role_q != ROLE_UNSYNCED || timer_due);
+
+  always_comb begin
+    backoff_slots_d = backoff_slots_q;
+    backoff_unit_d  = backoff_unit_q;
+    if (backoff_load) begin
+      backoff_slots_d = root_sync ? '0 : (lfsr_draw & backoff_mask);
+      backoff_unit_d  = regs_flood_cfg.backoff_unit;
+    end else if (backoff_count) begin
+      if (backoff_unit_q[BACKOFF_UNIT_W-1:1] == '0) begin
+        backoff_slots_d = backoff_slots_q - 1'b1;
+        backoff_unit_d  = regs_flood_cfg.backoff_unit;
+      end else begin
+        backoff_unit_d = backoff_unit_q - 1'b1;
+      end
+    end
+  end
+
+  // Collect events
+  always_comb begin
+    events_d.root_change = epoch_step;
+    events_d.sync_accept = sync_take;
+    events_d.sync_drop   = sync_drop;
+    events_d.tx_fail     = retry_fail;
+    events_d.tx_done     = txins_flood_state.done;
+    events_d.cca_abort   = txins_flood_state.aborted;
+  end
+
+  // Role and root state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q     <= 1'b0;
+      role_q       <= ROLE_UNSYNCED;
+      root_id_q    <= '0;
+      seq_q        <= '0;
+      parent_q     <= '0;
+      parent_hop_q <= '0;
+      epoch_q      <= '0;
+      timer_q      <= '0;
+      events_q     <= '0;
+    end else begin
+      enable_q     <= regs_flood_enable;
+      role_q       <= role_d;
+      root_id_q    <= root_id_d;
+      seq_q        <= seq_d;
+      parent_q     <= parent_d;
+      parent_hop_q <= parent_hop_d;
+      timer_q      <= timer_d;
+      events_q     <= events_d;
+      if (epoch_step) epoch_q <= epoch_q + 1'b1;
+    end
+  end
+
+  // Accepted points
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point_id_q  <= '0;
+      accepted_q  <= '0;
+      last_hop_q  <= '0;
+      last_corr_q <= '0;
+    end else begin
+      if (sync_take) point_id_q <= point_id_q + 1'b1;
+      if (sync_adopt) begin
+        accepted_q <= ACCEPT_W'(1);
+      end else if (sync_accept && !accepted_q[ACCEPT_W-1]) begin
+        accepted_q <= accepted_q + 1'b1;
+      end
+      if (sync_take) begin
+        last_hop_q  <= sync_fields.hop;
+        last_corr_q <= sync_fields.corr;
+      end
+    end
+  end
+
+  // Load the point payload every cycle because only the valid bit qualifies it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point_valid_q <= 1'b0;
+      point_x_q     <= '0;
+      point_t_q     <= '0;
+    end else begin
+      point_valid_q <= sync_take;
+      point_x_q     <= stamp_flood_sync.stamp;
+      point_t_q     <= sync_fields.time_field;
+    end
+  end
+
+  // Send slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q    <= 1'b0;
+      slot_fit_q      <= 1'b0;
+      flight_q        <= 1'b0;
+      retry_ok_q      <= 1'b0;
+      raised_q        <= 1'b0;
+      retries_q       <= '0;
+      slot_id_q       <= '0;
+      slot_q          <= '0;
+      backoff_slots_q <= '0;
+      backoff_unit_q  <= '0;
+      lfsr_q          <= '0;
+    end else begin
+      slot_valid_q    <= slot_valid_d;
+      raised_q        <= slot_hold;
+      backoff_slots_q <= backoff_slots_d;
+      backoff_unit_q  <= backoff_unit_d;
+
+      if (request_taken) begin
+        flight_q <= 1'b1;
+      end else if (txins_flood_state.done || txins_flood_state.aborted
+                   || txins_flood_state.rejected) begin
+        flight_q <= 1'b0;
+      end
+
+      // Keep the committed frame for a retry until something replaces it
+      if (request_taken) begin
+        retry_ok_q <= !slot_write && !slot_drop;
+      end else if (slot_write || slot_drop || txins_flood_state.done
+                   || txins_flood_state.aborted || txins_flood_state.rejected) begin
+        retry_ok_q <= 1'b0;
+      end
+
+      if (slot_write) begin
+        slot_q     <= slot_d;
+        slot_id_q  <= point_id_q + 1'b1;
+        slot_fit_q <= root_sync;
+        retries_q  <= '0;
+      end else begin
+        if (fit_applied) slot_fit_q <= 1'b1;
+        if (retry_start) retries_q <= retries_q + 1'b1;
+      end
+
+      if (draw_en) lfsr_q <= lfsr_draw;
+    end
+  end
+
+  // Outputs
+  assign flood_all_epoch = epoch_q;
+  assign flood_timebase_root = role_q == ROLE_ROOT;
+
+  assign flood_regress_point.valid = point_valid_q;
+  assign flood_regress_point.epoch = epoch_q;
+  assign flood_regress_point.id = point_id_q;
+  assign flood_regress_point.x = point_x_q;
+  assign flood_regress_point.t = point_t_q;
+
+  assign flood_regs_status.role = role_q;
+  assign flood_regs_status.root = root_id_q;
+  assign flood_regs_status.hop = (role_q == ROLE_FOLLOWER) ? parent_hop_q + 1'b1 : '0;
+  assign flood_regs_status.last_hop = last_hop_q;
+  assign flood_regs_status.last_corr = last_corr_q;
+
+  assign flood_regs_events = events_q;
+
+endmodule
