@@ -473,11 +473,15 @@ frame.
    * - same root, older sequence
      - drop and count
 
-The parent is stale when no sync has been accepted for 1.5 × SYNC_PERIOD.
-An accepted or adopted sync raises SYNC_ACCEPT, updates LAST_HOP and
-LAST_CORR, and restarts the root timeout. Dropped and counted frames
-increment the SYNC_DROP counter. A root ignores sync frames of its own root
-ID and of higher IDs.
+The parent is stale when no sync has been accepted for SYNC_PERIOD +
+floor(SYNC_PERIOD / 2) ticks. An accepted or adopted sync raises
+SYNC_ACCEPT, updates LAST_HOP and LAST_CORR, and restarts the root timeout.
+Frames dropped and counted increment SYNC_DROP, and so does a good sync
+frame whose stamp was no longer in the queue. A frame from another sender
+with a newer sequence is dropped without a count, and a frame with hop at
+or above HOP_LIMIT is ignored without a count. A sync frame that arrives in
+the cycle in which enable is set is ignored. ROOT_ID keeps the last root
+while the node is unsynced.
 
 Timeouts, election and promotion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -491,7 +495,7 @@ Timeouts, election and promotion
   roots settle by the lower-ID rule.
 * A root-eligible follower whose node ID is lower than the root's promotes
   itself to root once it is in sync and has accepted eight points from that
-  root since the root was adopted.
+  root, counting the point with which the root was adopted.
 * A new root continues the sequence: its first sync carries the newest
   accepted sequence plus one (or 1 after an election from unsynced), and is
   requested in the cycle after it becomes root.
@@ -512,13 +516,21 @@ epoch ends, is dropped with it. A newer accepted sequence replaces a
 pending relay. If the older relay is already committed, it completes or
 aborts without retry, and the new one is requested after it ends.
 
-A CCA abort retries the same frame after a new backoff. After MAX_RETRIES
-retries the frame is dropped and TX_FAIL is raised. At most one relay per
-sequence completes.
+An accepted sequence that gets no relay because of the hop limit still
+cancels the pending relay of the older sequence.
+
+A CCA abort retries the same frame after a new backoff. A relay retry waits
+again for in-sync status, and a root sync retry waits only for its backoff.
+After MAX_RETRIES retries the frame is dropped and TX_FAIL is raised. At
+most one relay per sequence completes. A BACKOFF_UNIT of zero counts as one
+tick.
 
 The LFSR is 16 bits with the polynomial x\ :sup:`16` + x\ :sup:`14` +
-x\ :sup:`13` + x\ :sup:`11` + 1. It is seeded with NODE_ID (1 if NODE_ID is
-0) when enable is set, and advances by one step per draw.
+x\ :sup:`13` + x\ :sup:`11` + 1. It shifts left and feeds bits 15, 13, 12
+and 10, XORed, into bit 0. It is loaded with NODE_ID (1 if NODE_ID is 0)
+when enable is set. Every draw advances it by one step and uses the new
+state, and the election stagger drawn at enable is the first step after
+the seed.
 
 Regression and fit timing
 -------------------------
@@ -855,7 +867,7 @@ Enable
 ------
 
 Setting CTRL.ENABLE starts the node unsynced and seeds the LFSR. Clearing
-it:
+it (which increments the epoch even if the node was already unsynced):
 
 * makes the node unsynced with a new epoch, which flushes the table, drops
   any pending fit and cancels a pending relay or sync;
