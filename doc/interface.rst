@@ -377,7 +377,13 @@ cycle.
   bits.
 
 The node is in sync when it is locked and the last |e| was at most
-PHASE_ALARM ticks. A fit with |e| above PHASE_ALARM while locked raises
+PHASE_ALARM ticks. A step counts as a phase error of zero for this test,
+because the network time then equals the target, while PHASE_ERR still
+shows the e that was stepped out. A slew starts 2 + SLEW_SHIFT cycles after
+the apply and runs for 2\ :sup:`SLEW_SHIFT` ticks. The cycle of the apply
+advances the network time by 1 + the new rate, and a new apply ends a slew
+in progress. A step and a CMP_CTRL arm write in the same cycle leave both
+channels disarmed. A fit with |e| above PHASE_ALARM while locked raises
 PHASE_ALARM, keeps slewing, and takes the node out of sync, so it stops
 relaying and cannot promote itself. It stays out of sync until a later fit
 is within the limit or the host relocks.

@@ -1,0 +1,402 @@
+// Local counter and network time
+
+module cty_timebase
+  import cty_pkg::*;
+(
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // The bound checker samples rst_n on the clock to check outputs in reset.
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic                        regs_timebase_enable,
+    input timebase_cfg_t               regs_timebase_cfg,
+    input timebase_cmd_t               regs_timebase_cmd,
+    input fit_t                        regress_timebase_fit,
+    input logic          [EPOCH_W-1:0] flood_timebase_epoch,
+    input logic                        flood_timebase_root,
+
+    output local_t           timebase_all_local,
+    output air_time_t        timebase_stamp_network_time,
+    output fit_event_t       timebase_flood_fit,
+    output sync_state_t      timebase_flood_state,
+    output timebase_status_t timebase_regs_status,
+    output timebase_events_t timebase_regs_events,
+    output logic             timebase_pin_pulse
+);
+
+  // Slew term in 2^-40 tick: SLEW_MAX * 2^-24 needs 16 more bits and a sign
+  localparam int unsigned SLEW_POS = NT_FRAC_W - SLEW_MAX_SHIFT;
+  localparam int unsigned SLEW_TERM_W = SLEW_MAX_W + SLEW_POS + 1;
+
+  // Phase error kept for the slew; anything wider clamps at every shift
+  localparam int unsigned SHIFT_MAX = (1 << SLEW_SHIFT_W) - 1;
+  localparam int unsigned ERROR_W = SLEW_TERM_W + SHIFT_MAX;
+  localparam int unsigned WINDOW_W = SHIFT_MAX;
+
+  // Integer part of e that can still be within PHASE_ALARM
+  localparam int unsigned ALARM_MAG_W = ALARM_W + 1;
+  localparam int unsigned ALARM_POS = NT_FRAC_W + ALARM_MAG_W - 1;
+
+  // The countdown to the apply instant only covers the fixed fit delay
+  localparam int unsigned DELAY_W = $clog2(APPLY_DELAY + 1);
+
+  // Field positions in 2^-40 tick
+  localparam int unsigned PHASE_POS = NT_FRAC_W - PHASE_W;
+  localparam int unsigned TARGET_PAD = NT_FRAC_W - AIR_FRAC_W;
+  localparam int unsigned FRAC_SUM_W = NT_FRAC_W + 2;
+
+  typedef enum logic [1:0] {
+    SLEW_IDLE,
+    SLEW_SHIFT,
+    SLEW_ACTIVE
+  } slew_state_e;
+
+  local_t                                                local_q;
+  local_t                                                local_d;
+  nt_t                                                   nt_q;
+  nt_t                                                   nt_d;
+
+  logic                                                  pend_valid_q;
+  logic                                                  pend_valid_d;
+  logic             [     EPOCH_W-1:0]                   pend_epoch_q;
+  logic             [  POINT_ID_W-1:0]                   pend_id_q;
+  logic                                                  pend_lockable_q;
+  rate_t                                                 pend_rate_q;
+  logic             [     DELAY_W-1:0]                   pend_delay_q;
+  logic             [     DELAY_W-1:0]                   pend_delay_d;
+  air_time_t                                             pend_target_q;
+  logic                                                  pend_stale;
+  logic                                                  apply;
+  logic                                                  step;
+
+  rate_t                                                 rate_q;
+  rate_t                                                 rate_d;
+  logic             [ SLEW_TERM_W-1:0]                   slew_q;
+  logic             [ SLEW_TERM_W-1:0]                   slew_d;
+  logic                                                  slew_carry_q;
+  logic                                                  slew_carry_d;
+  logic             [ SLEW_TERM_W-1:0]                   slew_now;
+  logic                                                  slew_carry_now;
+  nt_t                                                   base;
+  logic signed      [  FRAC_SUM_W-1:0]                   frac_sum;
+  logic             [     LOCAL_W-2:0]                   tick_upper_plus_one;
+
+  logic signed      [        NT_W-1:0]                   error;
+  logic                                                  error_big;
+  logic                                                  error_sign;
+  logic             [ ALARM_MAG_W-1:0]                   error_magnitude;
+  logic                                                  error_ok;
+  logic signed      [ PHASE_ERR_W-1:0]                   phase_err_d;
+  logic signed      [ PHASE_ERR_W-1:0]                   phase_err_q;
+  logic                                                  phase_ok_q;
+
+  slew_state_e                                           slew_state_q;
+  slew_state_e                                           slew_state_d;
+  logic signed      [     ERROR_W-1:0]                   shift_q;
+  logic                                                  shift_big_q;
+  logic             [SLEW_SHIFT_W-1:0]                   slew_shift_q;
+  logic             [    WINDOW_W-1:0]                   count_q;
+  logic             [    WINDOW_W-1:0]                   window_mask;
+  logic                                                  capture;
+  logic                                                  window_end;
+  logic             [     ERROR_W-2:0]                   shift_magnitude;
+  logic             [  SLEW_MAX_W-1:0]                   shift_upper;
+  logic                                                  slew_clamp;
+  logic             [ SLEW_TERM_W-1:0]                   slew_term;
+
+  logic                                                  locked_q;
+  logic                                                  locked_d;
+
+  local_t                                                nt_nearest;
+  logic             [     NUM_CMP-1:0]                   cmp_fire;
+  logic             [     NUM_CMP-1:0]                   cmp_armed;
+  logic             [     NUM_CMP-1:0][     LOCAL_W-1:0] cmp_value;
+  logic             [     NUM_CMP-1:0][CMP_PERIOD_W-1:0] cmp_period;
+  logic             [     PULSE_W-1:0]                   pulse_count_q;
+  logic             [     PULSE_W-1:0]                   pulse_count_d;
+  logic                                                  pulse_q;
+
+  timebase_events_t                                      events_q;
+  fit_event_t                                            flood_fit_q;
+
+  // Advance or preset the local counter
+  always_comb begin
+    local_d = local_q + 1'b1;
+    if (regs_timebase_cmd.preset && !regs_timebase_enable) begin
+      local_d = regs_timebase_cmd.preset_value;
+    end
+  end
+
+  // Pending fit
+  assign pend_stale = pend_epoch_q != flood_timebase_epoch;
+  assign apply = pend_valid_q && !pend_stale && pend_delay_q == '0;
+  assign step = apply && !locked_q;
+
+  always_comb begin
+    pend_valid_d = pend_valid_q;
+    if (apply || pend_stale) begin
+      pend_valid_d = 1'b0;
+    end
+    if (regress_timebase_fit.valid) begin
+      pend_valid_d = 1'b1;
+    end
+  end
+
+  // Count down to the apply instant, starting from apply_at - local - 1
+  always_comb begin
+    pend_delay_d = pend_delay_q - 1'b1;
+    if (regress_timebase_fit.valid) begin
+      pend_delay_d = regress_timebase_fit.apply_at[DELAY_W-1:0] + ~local_q[DELAY_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q    <= 1'b0;
+      pend_epoch_q    <= '0;
+      pend_id_q       <= '0;
+      pend_lockable_q <= 1'b0;
+      pend_rate_q     <= '0;
+      pend_delay_q    <= '0;
+      pend_target_q   <= '0;
+    end else begin
+      pend_valid_q <= pend_valid_d;
+      pend_delay_q <= pend_delay_d;
+      if (regress_timebase_fit.valid) begin
+        pend_epoch_q    <= regress_timebase_fit.epoch;
+        pend_id_q       <= regress_timebase_fit.id;
+        pend_lockable_q <= regress_timebase_fit.points >= POINTS_W'(2);
+        pend_rate_q     <= regress_timebase_fit.rate;
+        pend_target_q   <= regress_timebase_fit.target;
+      end
+    end
+  end
+
+  // Phase error of the apply cycle
+  assign error = {pend_target_q, TARGET_PAD'(0)} - nt_q;
+  assign error_big = !(&error[NT_W-1:ERROR_W-1] || !(|error[NT_W-1:ERROR_W-1]));
+
+  // Compare |e| with the alarm limit; ~e_int < PHASE_ALARM covers the negative side exactly
+  assign error_sign = error[NT_W-1];
+  assign error_magnitude = error[ALARM_POS-:ALARM_MAG_W] ^ {ALARM_MAG_W{error_sign}};
+  assign error_ok = (&error[NT_W-1:ALARM_POS] || !(|error[NT_W-1:ALARM_POS]))
+      && (error_magnitude < ALARM_MAG_W'(regs_timebase_cfg.phase_alarm)
+      || (!error_sign && error_magnitude == ALARM_MAG_W'(regs_timebase_cfg.phase_alarm)
+      && error[NT_FRAC_W-1:0] == '0));
+
+  // Saturate e in 1/64 tick
+  always_comb begin
+    phase_err_d = error[PHASE_POS+:PHASE_ERR_W];
+    if (!(&error[NT_W-1:PHASE_POS+PHASE_ERR_W-1] || !(|error[NT_W-1:PHASE_POS+PHASE_ERR_W-1])))
+    begin
+      phase_err_d = {error[NT_W-1], {(PHASE_ERR_W - 1) {!error[NT_W-1]}}};
+    end
+  end
+
+  // Lock from a fit or from becoming root; relock wins
+  assign locked_d = !regs_timebase_cmd.relock
+      && (locked_q || flood_timebase_root || (apply && pend_lockable_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q    <= 1'b0;
+      phase_ok_q  <= 1'b1;
+      phase_err_q <= '0;
+      rate_q      <= '0;
+    end else begin
+      locked_q <= locked_d;
+      // Count a step as a zero phase error, since NT then equals the target
+      if (apply) begin
+        phase_ok_q  <= error_ok || !locked_q;
+        phase_err_q <= phase_err_d;
+        rate_q      <= rate_d;
+      end
+    end
+  end
+
+  // Shift e right once per cycle until SLEW_SHIFT is reached
+  assign capture = slew_state_q == SLEW_SHIFT && count_q[SLEW_SHIFT_W-1:0] == slew_shift_q;
+  assign window_mask = ~({WINDOW_W{1'b1}} << slew_shift_q);
+  assign window_end = slew_state_q == SLEW_ACTIVE && &(count_q | ~window_mask);
+
+  // Clamp the shifted error to SLEW_MAX on its magnitude; ~v >= M is the same test as v < -M
+  assign shift_magnitude = shift_q[ERROR_W-2:0] ^ {(ERROR_W - 1) {shift_q[ERROR_W-1]}};
+  assign shift_upper = shift_magnitude[SLEW_POS+:SLEW_MAX_W];
+  assign slew_clamp = shift_big_q || |shift_magnitude[ERROR_W-2:SLEW_POS+SLEW_MAX_W]
+      || shift_upper > regs_timebase_cfg.slew_max || (shift_upper == regs_timebase_cfg.slew_max
+      && (shift_q[ERROR_W-1] || |shift_magnitude[SLEW_POS-1:0]));
+
+  // Form -SLEW_MAX as its complement plus the carry into the rate add
+  always_comb begin
+    slew_term = shift_q[SLEW_TERM_W-1:0];
+    if (slew_clamp) begin
+      slew_term = {1'b0, regs_timebase_cfg.slew_max, SLEW_POS'(0)} ^ {SLEW_TERM_W{shift_q[ERROR_W-1]}};
+    end
+  end
+
+  // Slew term for the following ticks
+  always_comb begin
+    slew_d = slew_q;
+    slew_carry_d = slew_carry_q;
+    slew_state_d = slew_state_q;
+    if (capture) begin
+      slew_d = slew_term;
+      slew_carry_d = slew_clamp && shift_q[ERROR_W-1];
+      slew_state_d = SLEW_ACTIVE;
+    end
+    if (window_end) begin
+      slew_d = '0;
+      slew_carry_d = 1'b0;
+      slew_state_d = SLEW_IDLE;
+    end
+    if (apply) begin
+      slew_d = '0;
+      slew_carry_d = 1'b0;
+      slew_state_d = locked_q ? SLEW_SHIFT : SLEW_IDLE;
+    end
+  end
+
+  // The shift register runs freely outside the shift phase because nothing reads it there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_state_q <= SLEW_IDLE;
+      slew_q       <= '0;
+      slew_carry_q <= 1'b0;
+      shift_q      <= '0;
+      shift_big_q  <= 1'b0;
+      slew_shift_q <= '0;
+      count_q      <= '0;
+    end else begin
+      slew_state_q <= slew_state_d;
+      slew_q       <= slew_d;
+      slew_carry_q <= slew_carry_d;
+      if (apply) begin
+        shift_q      <= {error[NT_W-1], error[ERROR_W-2:0]};
+        shift_big_q  <= error_big;
+        slew_shift_q <= regs_timebase_cfg.slew_shift;
+      end else begin
+        shift_q <= shift_q >>> 1;
+      end
+      count_q <= (apply || capture) ? '0 : count_q + 1'b1;
+    end
+  end
+
+  // Network time; a step adds the tick of the apply edge to the target
+  assign base = step ? {pend_target_q, TARGET_PAD'(0)} : nt_q;
+  assign rate_d = apply ? pend_rate_q : rate_q;
+
+  // Leave the old slew out of the apply cycle, because its window ends there
+  assign slew_now = slew_q & {SLEW_TERM_W{!apply}};
+  assign slew_carry_now = slew_carry_q && !apply;
+  assign frac_sum = $signed(
+      {2'b00, base.frac}
+  ) + FRAC_SUM_W'(rate_d) + FRAC_SUM_W'($signed(
+      slew_now
+  )) + FRAC_SUM_W'(slew_carry_now);
+  assign tick_upper_plus_one = base.tick[LOCAL_W-1:1] + 1'b1;
+
+  // Advance the integer part by 0, 1 or 2 from one incrementer on bits 47:1
+  always_comb begin
+    nt_d.frac = frac_sum[NT_FRAC_W-1:0];
+    if (frac_sum[NT_FRAC_W+1]) begin
+      nt_d.tick = base.tick;
+    end else if (frac_sum[NT_FRAC_W]) begin
+      nt_d.tick = {tick_upper_plus_one, base.tick[0]};
+    end else if (base.tick[0]) begin
+      nt_d.tick = {tick_upper_plus_one, 1'b0};
+    end else begin
+      nt_d.tick = {base.tick[LOCAL_W-1:1], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_q <= '0;
+      nt_q    <= '0;
+    end else begin
+      local_q <= local_d;
+      nt_q    <= nt_d;
+    end
+  end
+
+  // Compare channels on NT rounded to the nearest tick
+  assign nt_nearest = nt_q.tick + nt_q.frac[NT_FRAC_W-1];
+
+  for (genvar channel = 0; channel < NUM_CMP; channel++) begin : g_cmp
+    cty_timebase_cmp u_cmp (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .nt_nearest  (nt_nearest),
+        .step        (step),
+        .lo_write    (regs_timebase_cmd.cmp_lo_write[channel]),
+        .hi_write    (regs_timebase_cmd.cmp_hi_write[channel]),
+        .period_write(regs_timebase_cmd.cmp_period_write[channel]),
+        .arm_write   (regs_timebase_cmd.arm_write[channel]),
+        .arm_value   (regs_timebase_cmd.arm_value[channel]),
+        .wdata       (regs_timebase_cmd.wdata),
+        .fire        (cmp_fire[channel]),
+        .value       (cmp_value[channel]),
+        .period      (cmp_period[channel]),
+        .armed       (cmp_armed[channel])
+    );
+  end
+
+  // Pulse of channel 0, restarted by every fire
+  always_comb begin
+    pulse_count_d = pulse_count_q;
+    if (pulse_count_q != '0) begin
+      pulse_count_d = pulse_count_q - 1'b1;
+    end
+    if (cmp_fire[0]) begin
+      pulse_count_d = regs_timebase_cfg.pulse_width;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_count_q <= '0;
+      pulse_q       <= 1'b0;
+    end else begin
+      pulse_count_q <= pulse_count_d;
+      pulse_q       <= pulse_count_d != '0;
+    end
+  end
+
+  // Register events and the fit outcome
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q    <= '0;
+      flood_fit_q <= '0;
+    end else begin
+      events_q.lock        <= locked_d && !locked_q;
+      events_q.phase_alarm <= apply && locked_q && !error_ok;
+      events_q.step        <= step;
+      events_q.cmp_fire    <= cmp_fire;
+      flood_fit_q.applied  <= apply;
+      flood_fit_q.dropped  <= 1'b0;
+      flood_fit_q.epoch    <= pend_epoch_q & {EPOCH_W{apply}};
+      flood_fit_q.id       <= pend_id_q & {POINT_ID_W{apply}};
+    end
+  end
+
+  // Outputs
+  assign timebase_all_local = local_q;
+  assign timebase_stamp_network_time = nt_q[NT_W-1-:AIR_TIME_W];
+  assign timebase_flood_fit = flood_fit_q;
+  assign timebase_flood_state.locked = locked_q;
+  assign timebase_flood_state.in_sync = locked_q && phase_ok_q;
+  assign timebase_regs_events = events_q;
+  assign timebase_pin_pulse = pulse_q;
+
+  assign timebase_regs_status.locked = locked_q;
+  assign timebase_regs_status.in_sync = locked_q && phase_ok_q;
+  assign timebase_regs_status.rate = rate_q;
+  assign timebase_regs_status.phase_err = phase_err_q;
+  assign timebase_regs_status.local_time = local_q;
+  assign timebase_regs_status.network_time = nt_q[NT_W-1-:AIR_TIME_W];
+  assign timebase_regs_status.cmp_value = cmp_value;
+  assign timebase_regs_status.cmp_period = cmp_period;
+  assign timebase_regs_status.cmp_armed = cmp_armed;
+
+endmodule
