@@ -4,6 +4,7 @@ rtl/cty_rf.sv
 rtl/cty_timebase_cmp.sv
 rtl/cty_timebase.sv
 rtl/cty_stamp.sv
+rtl/cty_crc16.sv
 rtl/cty_rxparse.sv
 rtl/cty_txins.sv
 rtl/cty_flood.sv

@@ -1,0 +1,102 @@
+// Stamp queue checks
+
+module cty_stamp_chk
+  import cty_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     regs_stamp_enable,
+    input logic                     rx_take,
+    input logic                     tx_allocate,
+    input logic                     abort_take,
+    input logic                     verdict_take,
+    input logic                     txins_done,
+    input logic   [QUEUE_DEPTH-1:0] pending_mask,
+    input logic   [QUEUE_DEPTH-1:0] pending_tx_mask,
+    input logic   [QUEUE_DEPTH-1:0] verdict_hit,
+    input logic   [QUEUE_DEPTH-1:0] head_select,
+    input logic   [QUEUE_DEPTH-1:0] rx_select,
+    input logic   [QUEUE_DEPTH-1:0] tx_select,
+    input logic   [      TAG_W-1:0] entry_tag_q      [QUEUE_DEPTH],
+    input stamp_t                   entry_stamp_q    [QUEUE_DEPTH]
+);
+
+  logic   [QUEUE_DEPTH-1:0]            released;
+  logic   [QUEUE_DEPTH-1:0][TAG_W-1:0] tags;
+  stamp_t [QUEUE_DEPTH-1:0]            stamps;
+
+  // Collect the legal ways out of pending
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      released[i] = !regs_stamp_enable || (verdict_take && verdict_hit[i]) ||
+          (pending_tx_mask[i] && (abort_take || txins_done));
+      tags[i] = entry_tag_q[i];
+      stamps[i] = entry_stamp_q[i];
+    end
+  end
+
+  // The properties are disabled by the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Bound the pending entries
+  a_rx_pending_max :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      pending_mask & ~pending_tx_mask
+  ) <= 2);
+
+  a_tx_pending_max :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(pending_tx_mask) <= 1);
+
+  // Find an entry for every allocation
+  a_rx_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_take |-> $onehot(rx_select));
+
+  a_tx_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_allocate |-> $onehot(tx_select));
+
+  a_alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_select & tx_select) == '0);
+
+  a_alloc_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((rx_select | tx_select) & pending_mask & ~released) == '0);
+
+  // Match every verdict to one pending entry
+  a_verdict_found :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_take |-> $onehot(verdict_hit));
+
+  a_head_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_select));
+
+  // Keep a pending entry until its frame ends
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
+    a_pending_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pending_mask[i] && !released[i] |=>
+        pending_mask[i] && $stable(
+        tags[i]
+    ) && $stable(
+        stamps[i]
+    ));
+  end
+
+endmodule
+
+bind cty_stamp cty_stamp_chk u_cty_stamp_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_stamp_enable(regs_stamp_enable),
+    .rx_take          (rx_take),
+    .tx_allocate      (tx_allocate),
+    .abort_take       (abort_take),
+    .verdict_take     (verdict_take),
+    .txins_done       (txins_stamp_state.done),
+    .pending_mask     (pending_mask),
+    .pending_tx_mask  (pending_tx_mask),
+    .verdict_hit      (verdict_hit),
+    .head_select      (head_select),
+    .rx_select        (rx_select),
+    .tx_select        (tx_select),
+    .entry_tag_q      (entry_tag_q),
+    .entry_stamp_q    (entry_stamp_q)
+);
