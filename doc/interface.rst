@@ -319,7 +319,9 @@ plus HOP_COMP * 2\ :sup:`10` (48.16, modulo 2\ :sup:`64`) and the correction
 field is the incoming correction plus HOP_COMP * 2\ :sup:`10` (modulo
 2\ :sup:`32`). A root sends correction HOP_COMP * 2\ :sup:`10`. The FCS is
 computed over the bytes as sent. While TMPL_LEN is outside 3 to 16, no
-frame is sent and none is accepted as a sync frame.
+frame is sent and none is accepted as a sync frame. The template bytes and
+HOP_COMP are read as each byte is sent, so change them only while the block
+is disabled.
 
 Stamp queue
 -----------
@@ -338,6 +340,12 @@ taken) and the 54-bit stamp. An entry is free, pending or ready.
   overwritten and the STAMP_OVERFLOW interrupt bit is set.
 * The host reads the oldest ready entry (the head) in STAMP_LO and STAMP_HI
   and removes it by writing STAMP_POP. Entries are ordered by allocation.
+  TX entries carry tag 0. STAMP_LO and STAMP_HI read zero while there is
+  no head.
+* Within one cycle the pop is applied first, then verdicts, completions
+  and aborts, then allocations. An entry freed in that cycle is reused
+  without an overflow, and an entry made ready in that cycle can be the one
+  overwritten.
 * Two allocations in one cycle (an RX SFD and a tx_start) are both taken,
   and the RX entry is the older one.
 * A pop is applied before an allocation in the same cycle, so an
