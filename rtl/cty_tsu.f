@@ -8,6 +8,8 @@ rtl/cty_crc16.sv
 rtl/cty_rxparse.sv
 rtl/cty_txins.sv
 rtl/cty_flood.sv
+rtl/cty_regress_mul.sv
+rtl/cty_regress_div.sv
 rtl/cty_regress.sv
 rtl/cty_regs.sv
 rtl/cty_tsu.sv
