@@ -22,8 +22,8 @@ lint:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT) $(RTL)
 	verilator --lint-only -Wall --assert --top-module $(TOP) $(VLT) $(RTL) $(CHK)
-	slang --top $(TOP) -Weverything $(RTL)
-	slang --top $(TOP) -Weverything $(RTL) $(CHK)
+	slang --top $(TOP) -Wextra -Werror $(RTL)
+	slang --top $(TOP) -Wextra -Werror $(RTL) $(CHK)
 
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 elab:

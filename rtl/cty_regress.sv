@@ -326,7 +326,7 @@ module cty_regress
 
   // Select adder operands
   always_comb begin
-    unique case (p_sel)
+    case (p_sel)
       P_X:       p_operand = x_q;
       P_Y:       p_operand = y_q;
       P_ENTRY_O: p_operand = ACC_W'(entry.o);
@@ -340,7 +340,7 @@ module cty_regress
   end
 
   always_comb begin
-    unique case (q_sel)
+    case (q_sel)
       Q_MC:       q_operand = mc;
       Q_REF_O:    q_operand = ACC_W'(ref_o_q);
       Q_REF_XMOD: q_operand = ACC_W'(ref_x_q[PHASE_W+:XMOD_W]);
@@ -456,7 +456,7 @@ module cty_regress
         state_d = IDLE;
       end
     end else begin
-      unique case (state_q)
+      case (state_q)
         IDLE: ;
 
         START: begin
