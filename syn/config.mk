@@ -13,6 +13,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 0
+
+# Map for area, because the block is sized by cell count and 80 MHz is slow
+# for this process. The plain Yosys carry lookahead replaces the flow's
+# Kogge-Stone map, which costs about a fifth more cells on the timebase.
+export ABC_AREA              = 1
+export SYNTH_OPERATIONS_ARGS = -noabc
 export CORNERS            = slow fast
 export HOLD_SLACK_MARGIN  = 0.2
 
