@@ -76,8 +76,11 @@ def build(toplevel, sources, build_dir, parameters=None, extra_args=()):
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         fingerprint = _fingerprint(toplevel, sources, parameters, args)
-        if stamp.exists() and stamp.read_text() == fingerprint:
-            return runner
+        cached = stamp.exists() and stamp.read_text() == fingerprint
+        # An identical build still goes through runner.build, with its compile
+        # step stubbed out, because runner.test needs the state build sets.
+        if cached:
+            runner._execute = lambda *args, **kwargs: None
         runner.build(
             sources=[str(s) for s in sources],
             hdl_toplevel=toplevel,
@@ -86,7 +89,10 @@ def build(toplevel, sources, build_dir, parameters=None, extra_args=()):
             parameters=parameters,
             timescale=("1ns", "1fs"),
         )
-        stamp.write_text(fingerprint)
+        if cached:
+            del runner._execute
+        else:
+            stamp.write_text(fingerprint)
     return runner
 
 

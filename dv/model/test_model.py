@@ -1,0 +1,126 @@
+"""Unit checks of the reference model."""
+
+import random
+
+from dv.model.crc import crc16, fcs_bytes, fcs_ok
+from dv.model.frames import SyncFields, Template, air_bytes, build_sync_psdu, corrupt, rx_verdict
+from dv.model.regmap import REGISTERS, check_header, field
+from dv.model.stampq import StampQueue
+from dv.model.timing import (
+    first_edge_at_or_after,
+    inserted_time,
+    period_fs,
+    phase_word,
+    rx_stamp,
+    tx_capture_local,
+    tx_stamp,
+    tx_time,
+)
+
+
+def test_crc_known_answer():
+    assert crc16(b"123456789") == 0x2189
+
+
+def test_crc_residue_is_zero():
+    rng = random.Random(3)
+    for _ in range(50):
+        body = bytes(rng.randrange(256) for _ in range(rng.randrange(1, 40)))
+        assert fcs_ok(body + fcs_bytes(body))
+        assert not fcs_ok(corrupt(body + fcs_bytes(body), rng.randrange(len(body))))
+
+
+def test_worked_example():
+    assert rx_stamp(0x10000, 17, 130) == 0x3FFF6D
+    assert tx_stamp(5000, 200) == 320200
+    assert tx_capture_local(5000, 200) == 5003
+    assert tx_time(0x0000_1234_5678_8000, 200) == 0x0000_1234_5678_A000
+
+
+def test_stamp_wraps():
+    assert rx_stamp(0, 1, 0) == (1 << 54) - 1
+    assert tx_capture_local((1 << 48) - 1, 64) == 0
+
+
+def test_phase_word_range():
+    tick = period_fs(37)
+    assert phase_word(1000 + tick // 2, 1000, tick) == 32
+    assert phase_word(1000, 1000, tick) == 0
+    assert phase_word(1000 + tick - 1, 1000, tick) == 63
+
+
+def test_period_ppm():
+    assert period_fs(0) == 12_500_000
+    assert period_fs(200) < period_fs(199) < period_fs(0) < period_fs(-200)
+
+
+def test_first_edge():
+    assert first_edge_at_or_after(25, 5, 10) == (2, 25)
+    assert first_edge_at_or_after(26, 5, 10) == (3, 35)
+
+
+def test_sync_frame_round_trip():
+    template = Template.default()
+    fields = SyncFields(root=7, seq=0x1234, hop=0, time=inserted_time(0x55 << 16, 10), corr=10 << 10)
+    psdu = build_sync_psdu(template, fields)
+    assert len(psdu) == template.sync_length()
+    assert psdu[2] == 0x34
+    assert air_bytes(psdu)[0] == len(psdu)
+    verdict = rx_verdict(template, len(psdu), psdu)
+    assert verdict.is_sync and verdict.fields.time == fields.time and verdict.fields.src == 1
+
+
+def test_verdict_kinds():
+    template = Template.default()
+    psdu = build_sync_psdu(template, SyncFields(root=1, seq=1))
+    assert rx_verdict(template, len(psdu), corrupt(psdu, 4)).kind == "fcs_error"
+    assert rx_verdict(template, len(psdu), psdu[:-3]).kind == "truncated"
+    assert rx_verdict(template, 1, b"").kind == "short"
+    assert rx_verdict(template, len(psdu), psdu, hop_limit=0).kind == "hop_limit"
+    other = Template(template.header, template.mask, template.length - 1, template.src_offset)
+    assert rx_verdict(other, len(psdu), psdu).kind == "other"
+
+
+def test_template_words():
+    words = Template.default().register_words()
+    assert words["TMPL0"] & 0xFF == 0x41
+    assert field(words["TMPL_CFG"], "TMPL_LEN") == 10
+
+
+def test_queue_order_and_overflow():
+    queue = StampQueue()
+    for tag in range(2):
+        queue.cycle(rx_alloc=(tag, 100 + tag))
+        queue.cycle(ready=[(False, tag)])
+    queue.cycle(tx_alloc=200)
+    queue.cycle(ready=[(True, None)])
+    queue.cycle(rx_alloc=(2, 102))
+    queue.cycle(ready=[(False, 2)])
+    assert queue.head().stamp == 100
+    events = queue.cycle(rx_alloc=(3, 103))
+    assert events["overflow"] and queue.head().stamp == 101
+
+
+def test_queue_pop_before_allocation():
+    queue = StampQueue()
+    for tag in range(4):
+        queue.cycle(rx_alloc=(tag, tag))
+        queue.cycle(ready=[(False, tag)])
+    events = queue.cycle(pop=True, rx_alloc=(4, 4))
+    assert not events["overflow"] and queue.occupancy() == 4
+
+
+def test_queue_pop_misses_entry_becoming_ready():
+    queue = StampQueue()
+    queue.cycle(rx_alloc=(0, 5))
+    events = queue.cycle(pop=True, ready=[(False, 0)])
+    assert events["popped"] is None and queue.head().stamp == 5
+
+
+def test_register_reset_values():
+    assert REGISTERS["BACKOFF"].reset == 0x0304_0050
+    assert REGISTERS["SLEW"].reset == 0xFFFF_000C
+
+
+def test_header_agrees():
+    assert check_header() == []
