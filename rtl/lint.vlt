@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*/cty_pkg.sv"
 // The tx_stamp_t field abort is a C library name; Verilator mangles it in
 // the generated model, so the warning has no effect on the build
 lint_off -rule SYMRSVDWORD -file "*/cty_pkg.sv"
+
+// The bound checkers sample the synchronized reset on the clock to hold
+// their properties off; the design itself uses it only as an asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*/cty_sync_rst.sv"

@@ -18,6 +18,18 @@ module cty_flood_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Hold the properties off until reset has been sampled at two clock edges.
+  // Simulation starts from random state, and Verilator can show a clock edge
+  // at time zero before the reset has acted.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_entered = 1'b0;
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) reset_entered <= 1'b1;
+    if (reset_entered) reset_seen <= 1'b1;
+  end
+
   // Disable the properties from a flop, because a disable on the reset net
   // itself counts as a synchronous use of an asynchronous reset.
   logic out_of_reset_q;
@@ -66,45 +78,45 @@ module cty_flood_chk
 
   // TX request handshake
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_txins_req_valid && !txins_flood_req_ready
     |=> flood_txins_req_valid && $stable(
       flood_txins_req
   ));
 
   a_req_idle_in_reset :
-  assert property (@(posedge clk) !out_of_reset_q |-> !flood_txins_req_valid);
+  assert property (@(posedge clk) reset_seen && !out_of_reset_q |-> !flood_txins_req_valid);
 
   // One completed frame per epoch and sequence
   a_one_completion :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     txins_flood_state.done && taken_q |-> !repeat_done);
 
   // Points carry the current epoch
   a_point_epoch :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_regress_point.valid |-> flood_regress_point.epoch == flood_all_epoch);
 
   // Roles
   a_role_legal :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_regs_status.role inside {ROLE_UNSYNCED, ROLE_FOLLOWER, ROLE_ROOT});
 
   a_root_flag :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_timebase_root == (flood_regs_status.role == ROLE_ROOT));
 
   a_root_hop :
-  assert property (@(posedge clk) disable iff (!out_of_reset_q)
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_timebase_root |-> flood_regs_status.hop == '0);
 
   // Coverage of the send paths
   c_abort_then_take :
-  cover property (@(posedge clk) disable iff (!out_of_reset_q)
+  cover property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     txins_flood_state.aborted ##[1:$] flood_txins_req_valid && txins_flood_req_ready);
 
   c_request_waits :
-  cover property (@(posedge clk) disable iff (!out_of_reset_q)
+  cover property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_txins_req_valid && !txins_flood_req_ready);
 
 endmodule

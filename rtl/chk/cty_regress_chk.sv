@@ -23,6 +23,18 @@ module cty_regress_chk
     input logic [    EPOCH_W-1:0] epoch_q
 );
 
+  // Hold the properties off until reset has been sampled at two clock edges.
+  // Simulation starts from random state, and Verilator can show a clock edge
+  // at time zero before the reset has acted.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_entered = 1'b0;
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) reset_entered <= 1'b1;
+    if (reset_entered) reset_seen <= 1'b1;
+  end
+
   logic                          outcome;
   logic                          outcome_given_q;
   logic        [    EPOCH_W-1:0] slot_epoch_q    [TABLE_DEPTH];
@@ -53,33 +65,30 @@ module cty_regress_chk
   // Invariants, disabled during reset; the reset net is also the unit's asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   stale_write_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     point_write |-> flood_regress_point.epoch == flood_regress_epoch);
 
   stale_entry_a :
-  assert property (@(posedge clk) disable iff (!rst_n) stale == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stale == '0);
 
   fit_margin_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     regress_timebase_fit.valid |-> lead >= $signed(
       LOCAL_W'(FIT_MARGIN)
   ));
 
   one_outcome_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     outcome |-> !outcome_given_q && !(regress_timebase_fit.valid && regress_all_fit.dropped));
 
   no_applied_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !regress_all_fit.applied);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !regress_all_fit.applied);
 
   /* verilator lint_on SYNCASYNCNET */
 
-  // Check reset combinationally, because it is also the asynchronous reset of the unit
-  always_comb begin
-    if (!rst_n) begin
-      reset_quiet_a : assert (!regress_timebase_fit.valid && !regress_all_fit.dropped);
-    end
-  end
+  reset_quiet_a :
+  assert property (@(posedge clk) reset_seen && !rst_n |->
+      !regress_timebase_fit.valid && !regress_all_fit.dropped);
 
 endmodule
 

@@ -32,6 +32,18 @@ module cty_regs_chk
     input logic          [   NUM_CNT-1:0][CNT_W-1:0] count_q
 );
 
+  // Hold the properties off until reset has been sampled at two clock edges.
+  // Simulation starts from random state, and Verilator can show a clock edge
+  // at time zero before the reset has acted.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_entered = 1'b0;
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) reset_entered <= 1'b1;
+    if (reset_entered) reset_seen <= 1'b1;
+  end
+
   logic access;
   logic write_access;
   logic command;
@@ -45,15 +57,15 @@ module cty_regs_chk
 
   // APB master protocol
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) penable |-> psel && $past(
       psel && (!penable || !pready)
   ));
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) (psel && !penable) |=> (psel && penable));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (psel && !penable) |=> (psel && penable));
 
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) access |-> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -63,32 +75,32 @@ module cty_regs_chk
 
   // Ready only outside reset
   a_pready_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !pready);
 
   a_pready_after_reset :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> pready);
+  assert property (@(posedge clk) reset_seen && rst_n && $past(rst_n) |-> pready);
 
   // Response only in the access phase
   a_pslverr_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr |-> access && pready);
 
   a_prdata_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(access && !pwrite) |-> prdata == '0);
 
   // Commands only from a write access
   a_command_write :
-  assert property (@(posedge clk) disable iff (!rst_n) command |-> write_access);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) command |-> write_access);
 
   // Interrupt follows status and enable
   a_irq_reset :
-  assert property (@(posedge clk) !rst_n |-> !regs_host_irq);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !regs_host_irq);
 
   a_irq_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_host_irq == |(irq_status_q & irq_enable_q));
 
   a_event_sets_status :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> ($past(
       irq_event
@@ -97,17 +109,17 @@ module cty_regs_chk
   // Counters clear, step by one or saturate
   for (genvar i = 0; i < NUM_CNT; i++) begin : g_count
     a_count_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) count_clear[i] |=> count_q[i] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count_clear[i] |=> count_q[i] == '0);
 
     a_count_step :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !count_clear[i] && count_inc[i] && !(&count_q[i]) |=>
         count_q[i] == $past(
         count_q[i]
     ) + 1'b1);
 
     a_count_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !count_clear[i] && (!count_inc[i] || (&count_q[i])) |=> $stable(
         count_q[i]
     ));

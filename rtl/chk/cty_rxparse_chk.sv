@@ -13,23 +13,35 @@ module cty_rxparse_chk
     input sync_fields_t verdict_fields
 );
 
+  // Hold the properties off until reset has been sampled at two clock edges.
+  // Simulation starts from random state, and Verilator can show a clock edge
+  // at time zero before the reset has acted.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_entered = 1'b0;
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) reset_entered <= 1'b1;
+    if (reset_entered) reset_seen <= 1'b1;
+  end
+
   // The reset properties sample the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
 
   // Give no verdict in reset or while disabled
   a_verdict_reset :
-  assert property (@(posedge clk) !rst_n |-> !verdict_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !verdict_valid);
 
   a_verdict_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> regs_rxparse_enable);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) verdict_valid |-> regs_rxparse_enable);
 
   // Give at most one verdict per cycle
   a_verdict_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(verdict_q && truncate));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(verdict_q && truncate));
 
   // Hold the fields for the cycle after a good verdict, where stamp reads them
   a_fields_held :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid && verdict_fcs_ok |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) verdict_valid && verdict_fcs_ok |=> $stable(
       verdict_fields
   ));
 

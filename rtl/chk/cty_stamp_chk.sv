@@ -21,6 +21,18 @@ module cty_stamp_chk
     input stamp_t                   entry_stamp_q    [QUEUE_DEPTH]
 );
 
+  // Hold the properties off until reset has been sampled at two clock edges.
+  // Simulation starts from random state, and Verilator can show a clock edge
+  // at time zero before the reset has acted.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_entered = 1'b0;
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) reset_entered <= 1'b1;
+    if (reset_entered) reset_seen <= 1'b1;
+  end
+
   logic   [QUEUE_DEPTH-1:0]            released;
   logic   [QUEUE_DEPTH-1:0][TAG_W-1:0] tags;
   stamp_t [QUEUE_DEPTH-1:0]            stamps;
@@ -40,38 +52,46 @@ module cty_stamp_chk
 
   // Bound the pending entries
   a_rx_pending_max :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
       pending_mask & ~pending_tx_mask
   ) <= 2);
 
   a_tx_pending_max :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(pending_tx_mask) <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
+      pending_tx_mask
+  ) <= 1);
 
   // Find an entry for every allocation
   a_rx_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_take |-> $onehot(rx_select));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_take |-> $onehot(
+      rx_select
+  ));
 
   a_tx_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_allocate |-> $onehot(tx_select));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_allocate |-> $onehot(
+      tx_select
+  ));
 
   a_alloc_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) (rx_select & tx_select) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (rx_select & tx_select) == '0);
 
   a_alloc_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ((rx_select | tx_select) & pending_mask & ~released) == '0);
 
   // Match every verdict to one pending entry
   a_verdict_found :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_take |-> $onehot(verdict_hit));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) verdict_take |-> $onehot(
+      verdict_hit
+  ));
 
   a_head_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_select));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(head_select));
 
   // Keep a pending entry until its frame ends
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     a_pending_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         pending_mask[i] && !released[i] |=>
         pending_mask[i] && $stable(
         tags[i]

@@ -24,6 +24,18 @@ module cty_timebase_chk
     input logic                 pulse
 );
 
+  // Hold the properties off until reset has been sampled at two clock edges.
+  // Simulation starts from random state, and Verilator can show a clock edge
+  // at time zero before the reset has acted.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_entered = 1'b0;
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) reset_entered <= 1'b1;
+    if (reset_entered) reset_seen <= 1'b1;
+  end
+
   local_t               fit_lead;
   local_t               nt_advance;
   local_t               network_tick_q;
@@ -50,40 +62,40 @@ module cty_timebase_chk
 
   // Fit timing
   a_fit_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fit_valid |-> fit_lead >= LOCAL_W'(FIT_MARGIN) && fit_lead <= LOCAL_W'(APPLY_DELAY));
 
   a_apply_instant :
-  assert property (@(posedge clk) disable iff (!rst_n) apply |-> local_time == apply_at_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apply |-> local_time == apply_at_q);
 
   // Network time monotonic, steps only while unlocked
   a_no_step_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) locked |-> !step);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) locked |-> !step);
 
   a_nt_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) !step |=> nt_advance <= LOCAL_W'(2));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !step |=> nt_advance <= LOCAL_W'(2));
 
   // Lock and fit outcome
   a_in_sync_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) in_sync |-> locked_out);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_sync |-> locked_out);
 
   a_fit_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) apply |=> fit_applied);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apply |=> fit_applied);
 
   a_fit_outcome_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) fit_applied |-> $past(apply));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fit_applied |-> $past(apply));
 
   a_fit_never_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) !fit_dropped);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !fit_dropped);
 
   // Pulse follows a channel 0 fire
   a_pulse_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       event_fire[0] |-> pulse == (pulse_width_q != '0));
 
   // Quiet in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !event_lock && !event_alarm && !event_step
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !event_lock && !event_alarm && !event_step
       && event_fire == '0 && !fit_applied && !fit_dropped && !pulse);
 
 endmodule

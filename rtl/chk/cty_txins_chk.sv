@@ -15,61 +15,73 @@ module cty_txins_chk
     input tx_state_t              txins_all_state
 );
 
+  // Hold the properties off until reset has been sampled at two clock edges.
+  // Simulation starts from random state, and Verilator can show a clock edge
+  // at time zero before the reset has acted.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_entered = 1'b0;
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always @(posedge clk) begin
+    if (!rst_n) reset_entered <= 1'b1;
+    if (reset_entered) reset_seen <= 1'b1;
+  end
+
   // The reset properties sample the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
 
   // Offer nothing in reset
   a_tx_reset :
-  assert property (@(posedge clk) !rst_n |-> !txins_radio_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !txins_radio_valid);
 
   a_req_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !txins_flood_req_ready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !txins_flood_req_ready);
 
   a_req_valid_reset :
-  assert property (@(posedge clk) !rst_n |-> !flood_txins_req_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !flood_txins_req_valid);
 
   // Hold a stalled TX byte unless the frame is aborted
   a_tx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       txins_radio_valid && !radio_txins_ready && !abort |=>
       txins_radio_valid && $stable(
       txins_radio_data
   ));
 
   a_tx_abort_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       txins_all_state.active && abort |=>
       !txins_radio_valid && txins_all_state.aborted);
 
   a_tx_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       txins_radio_valid |-> txins_all_state.active);
 
   // Keep a TX request until it is taken
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       flood_txins_req_valid && !txins_flood_req_ready |=>
       flood_txins_req_valid && $stable(
       flood_txins_req
   ));
 
   a_req_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       txins_flood_req_ready |-> !txins_all_state.active && !txins_all_state.rejected);
 
   a_req_started :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       flood_txins_req_valid && txins_flood_req_ready |=>
       (txins_all_state.active && txins_radio_valid) || txins_all_state.rejected);
 
   // Keep the frame end events exclusive
   a_end_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
       {txins_all_state.done, txins_all_state.aborted, txins_all_state.rejected}
   ));
 
   a_end_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       txins_all_state.done || txins_all_state.aborted || txins_all_state.rejected |->
       !txins_all_state.active);
 
