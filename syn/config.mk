@@ -11,8 +11,7 @@ export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 0
+export SYNTH_HIERARCHICAL = 0
 
 # Map for area, because the block is sized by cell count and 80 MHz is slow
 # for this process. The plain Yosys carry lookahead replaces the flow's
