@@ -3,40 +3,55 @@
 
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
-work="${CTY_SYN_BUILD:-/tmp/cty_syn}"
+work="${CTY_SYN_BUILD:-/tmp/cty_syn_build}"
 cores="$(nproc)"
 stage="${1:-synth}"
+units=(cty_stamp cty_rxparse cty_txins cty_flood cty_regs)
 
-# Run one flow stage for one design
+# Run one flow stage for one design in its own folder
 flow() {
-  local design="$1" target="$2"
+  local design="$1" target="$2" jobs="$3"
+  rm -rf "${work:?}/$design"
   mkdir -p "$work/$design"
   (cd "$work/$design" && make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$here/config.mk" DESIGN_NAME="$design" \
-    WORK_HOME="$work/$design" NUM_CORES="$cores" "$target")
+    WORK_HOME="$work/$design" NUM_CORES="$jobs" "$target") \
+    > "$work/$design.log" 2>&1 || { echo "flow $target failed for $design, see $work/$design.log"; return 1; }
 }
 
-# Report cells per module and the synthesized slack at the slow corner
-report() {
+# Print the cell and flop count of one synthesized design
+cells() {
   local design="$1"
-  local base="$work/$design"
-  local stat="$base/reports/ihp-sg13g2/$design/base/synth_stat.txt"
-  [ -f "$stat" ] || { echo "missing $stat"; exit 1; }
-  python3 "$here/cells.py" "$stat"
-  "$here/slack.sh" "$design" "$base/results/ihp-sg13g2/$design/base/1_synth.v"
+  local stat="$work/$design/reports/ihp-sg13g2/$design/base/synth_stat.txt"
+  [ -f "$stat" ] || { echo "missing $stat"; return 1; }
+  awk -v name="$design" '
+    $NF == "cells" && total == "" { total = $1 }
+    $NF ~ /^sg13g2_dfrbp/ { flops += $1 }
+    END { if (total == "") exit 1; printf "CELLS %-14s %6d  flops %5d\n", name, total, flops }
+  ' "$stat"
 }
 
 case "$stage" in
   synth)
-    for design in cty_regress cty_timebase cty_tsu; do
-      echo "== synth $design"
-      flow "$design" synth
-      report "$design"
+    echo "== synth cty_regress and cty_timebase"
+    flow cty_regress synth 1 & first=$!
+    flow cty_timebase synth 1 & second=$!
+    wait "$first" && wait "$second"
+    echo "== synth the other units and the whole block"
+    pids=()
+    for design in "${units[@]}" cty_tsu; do
+      flow "$design" synth 1 & pids+=($!)
     done
+    for pid in "${pids[@]}"; do wait "$pid"; done
+    for design in cty_regress cty_timebase "${units[@]}" cty_tsu; do
+      cells "$design"
+    done
+    bash "$here/slack.sh" cty_tsu "$work/cty_tsu/results/ihp-sg13g2/cty_tsu/base/1_2_yosys.v"
     ;;
   pnr)
     echo "== pnr cty_tsu"
-    flow cty_tsu finish
+    flow cty_tsu finish "$cores"
+    grep -hE "setup|hold|slack|drc|DRC" "$work/cty_tsu/reports/ihp-sg13g2/cty_tsu/base/6_finish.rpt" | head -40 || true
     ;;
   *)
     echo "usage: run.sh synth|pnr"
