@@ -1,0 +1,62 @@
+"""cty_regress unit tests, one pytest test per cocotb test."""
+
+import ast
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parents[1]
+ROOT = DV.parent
+if str(DV / "tb") not in sys.path:
+    sys.path.insert(0, str(DV / "tb"))
+
+import runner  # noqa: E402
+
+TOPLEVEL = "cty_regress_tb"
+BUILD = ROOT / "build" / "regressdv"
+CASES = HERE / "regress_cases.py"
+
+
+def cocotb_tests(path):
+    """Names of the functions decorated with cocotb.test, in file order."""
+    names = []
+    for node in ast.parse(path.read_text()).body:
+        if isinstance(node, ast.AsyncFunctionDef):
+            for decorator in node.decorator_list:
+                target = decorator.func if isinstance(decorator, ast.Call) else decorator
+                if ast.unparse(target) == "cocotb.test":
+                    names.append(node.name)
+    return names
+
+
+def regress_sources():
+    """The package, the register file, every cty_regress file and its checker."""
+    names = [path.name for path in runner.read_filelist("rtl/cty_tsu.f")]
+    sources = [path for path in runner.read_filelist("rtl/cty_tsu.f")
+               if path.name in ("cty_pkg.sv", "cty_rf.sv") or path.name.startswith("cty_regress")]
+    assert "cty_regress.sv" in names, "cty_regress.sv is not in rtl/cty_tsu.f"
+    checker = runner.read_filelist("rtl/chk/cty_chk.f")
+    sources += [path for path in checker if path.name == "cty_regress_chk.sv"]
+    return sources + [HERE / "cty_regress_tb.sv"]
+
+
+@pytest.fixture(scope="session")
+def bench():
+    sources = regress_sources()
+    missing = [str(path) for path in sources if not path.exists()]
+    assert not missing, f"missing sources: {missing}"
+    return runner.build(TOPLEVEL, sources, BUILD / "sim")
+
+
+@pytest.mark.parametrize("testcase", cocotb_tests(CASES))
+def test_regress(bench, testcase):
+    test_dir = BUILD / f"run_{testcase}"
+    path = os.pathsep.join([str(HERE), str(DV), str(DV / "tb"), str(ROOT),
+                            os.environ.get("PYTHONPATH", "")])
+    total, failed = runner.run(bench, TOPLEVEL, "regress_cases", testcase, BUILD / "sim",
+                               seed=1, test_dir=test_dir, extra_env={"PYTHONPATH": path})
+    assert total == 1, f"{testcase} did not run"
+    assert failed == 0, f"{testcase} failed, see {test_dir}"

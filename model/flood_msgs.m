@@ -1,0 +1,517 @@
+-- Flood protocol message model
+--
+-- Three nodes with IDs 0 < 1 < 2, where the lower ID wins. Nodes 0 and 1 are
+-- root-eligible and node 2 is not. Air frames go into a queue per receiver,
+-- where they can arrive twice through two parents or be lost. Time is
+-- abstract: timeouts, parent staleness, backoff expiry, fit outcomes and
+-- CCA aborts are free choices.
+--
+-- Left out to keep the run under five minutes: the root sync period (a root
+-- may send at any time, up to MAX_SYNCS syncs in the whole run), the stagger
+-- of the election, promotion after PROMOTE_POINTS points instead of eight,
+-- one retry instead of MAX_RETRIES, HOP_LIMIT of 3, and the fit pipeline
+-- itself (fit_pipeline.m). Each receiver holds one frame in flight, so two
+-- frames never overtake each other at one receiver, and a frame that meets
+-- a full receiver is lost. A run with two frames per receiver and four
+-- syncs does not finish in five minutes.
+
+const
+  NODES: 3;
+  SEQ_MOD: 8;                  -- 3-bit sequence numbers
+  SEQ_HALF: 4;
+  MAX_SYNCS: 3;                -- syncs issued by all roots in one run
+  QUEUE_DEPTH: 1;
+  HOP_LIMIT: 3;
+  PROMOTE_POINTS: 2;
+  MAX_RETRIES: 1;
+  -- Allow a timeout only once no frame is in flight or pending anywhere,
+  -- which stands for ROOT_TIMEOUT being longer than a flood takes.
+  TIMEOUT_WAITS_FOR_AIR: true;
+  -- Remember the root and sequence of the last committed relay across
+  -- epochs, so an adopted duplicate of it is not relayed twice.
+  RELAY_MEMORY: true;
+  -- A new root continues from the newer of its own last sent sequence and
+  -- the newest accepted one, so an earlier tenure of the same root ID
+  -- never makes its syncs look old or duplicate.
+  SEQ_FROM_OWN_TENURE: true;
+  -- Drop a relay whose own fit applied while the node is out of sync, as
+  -- for a dropped fit. Otherwise it waits for an in-sync state that only a
+  -- newer point can bring, and that point replaces it anyway.
+  ALARM_DROPS_RELAY: true;
+
+type
+  node_t: 0..NODES-1;
+  seq_t: 0..SEQ_MOD-1;
+  ghost_t: 0..MAX_SYNCS;
+  hop_t: 0..HOP_LIMIT;
+  slot_t: 0..QUEUE_DEPTH-1;
+  role_t: enum { UNSYNCED, FOLLOWER, ROOT };
+  relay_t: enum { RELAY_NONE, RELAY_WAIT, RELAY_DEAD };
+
+  frame_t: record
+    src: node_t;
+    root: node_t;
+    seq: seq_t;
+    ghost: ghost_t;            -- true issue order, never on air
+    hop: hop_t;
+  end;
+
+  queue_t: record
+    valid: array [slot_t] of boolean;
+    frame: array [slot_t] of frame_t;
+  end;
+
+  node_state_t: record
+    role: role_t;
+    root: node_t;
+    seq: seq_t;
+    ghost: ghost_t;
+    parent: node_t;
+    parent_hop: hop_t;
+    parent_stale: boolean;
+    points: 0..PROMOTE_POINTS;
+    in_sync: boolean;
+    fit_busy: boolean;         -- fit of the newest point not yet out
+    fit_ghost: ghost_t;
+
+    -- pending relay or root sync, not yet committed
+    relay: relay_t;
+    relay_frame: frame_t;
+    relay_backoff: boolean;
+    relay_fit: boolean;
+    relay_retries: 0..MAX_RETRIES;
+    relay_is_sync: boolean;
+
+    -- committed TX frame
+    tx_busy: boolean;
+    tx_frame: frame_t;
+    tx_retry_ok: boolean;
+    tx_retries: 0..MAX_RETRIES;
+    tx_is_sync: boolean;
+
+    last_root: node_t;         -- last committed relay
+    last_seq: seq_t;
+    sent_seq: seq_t;           -- last sequence sent as root
+    has_sent: boolean;
+  end;
+
+var
+  node: array [node_t] of node_state_t;
+  air: array [node_t] of queue_t;
+  issued: ghost_t;
+  relayed: array [node_t] of array [node_t] of array [ghost_t] of boolean;
+
+function eligible(n: node_t): boolean;
+begin
+  return n != 2;
+end;
+
+function newer(s: seq_t; c: seq_t): boolean;
+var d: 0..SEQ_MOD-1;
+begin
+  d := (s + SEQ_MOD - c) % SEQ_MOD;
+  return d >= 1 & d < SEQ_HALF;
+end;
+
+function air_quiet(): boolean;
+begin
+  for m: node_t do
+    for i: slot_t do
+      if air[m].valid[i] then return false; endif;
+    endfor;
+    if node[m].relay = RELAY_WAIT | node[m].tx_busy then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+-- Clear the relay and fit state of one node
+procedure drop_relay(n: node_t);
+begin
+  node[n].relay := RELAY_NONE;
+  undefine node[n].relay_frame;
+  node[n].relay_backoff := false;
+  node[n].relay_fit := false;
+  node[n].relay_retries := 0;
+  node[n].relay_is_sync := false;
+end;
+
+-- Start a new epoch
+procedure new_epoch(n: node_t);
+begin
+  drop_relay(n);
+  node[n].fit_busy := false;
+  undefine node[n].fit_ghost;
+  node[n].points := 0;
+  -- a committed frame finishes but is never retried
+  node[n].tx_retry_ok := false;
+end;
+
+procedure become_unsynced(n: node_t);
+begin
+  new_epoch(n);
+  node[n].role := UNSYNCED;
+  undefine node[n].root;
+  undefine node[n].seq;
+  undefine node[n].ghost;
+  undefine node[n].parent;
+  undefine node[n].parent_hop;
+  node[n].parent_stale := false;
+end;
+
+-- Request a root sync with the next sequence
+procedure request_sync(n: node_t; s: seq_t);
+begin
+  drop_relay(n);
+  node[n].tx_retry_ok := false;
+  issued := issued + 1;
+  node[n].seq := s;
+  node[n].ghost := issued;
+  node[n].sent_seq := s;
+  node[n].has_sent := true;
+  node[n].relay := RELAY_WAIT;
+  node[n].relay_frame.src := n;
+  node[n].relay_frame.root := n;
+  node[n].relay_frame.seq := s;
+  node[n].relay_frame.ghost := issued;
+  node[n].relay_frame.hop := 0;
+  node[n].relay_backoff := true;
+  node[n].relay_fit := true;
+  node[n].relay_is_sync := true;
+end;
+
+procedure become_root(n: node_t; from_unsynced: boolean);
+var s: seq_t;
+begin
+  if from_unsynced then s := 1; else s := (node[n].seq + 1) % SEQ_MOD; endif;
+  if SEQ_FROM_OWN_TENURE & node[n].has_sent then
+    if from_unsynced | newer(node[n].sent_seq, node[n].seq) then
+      s := (node[n].sent_seq + 1) % SEQ_MOD;
+    endif;
+  endif;
+  new_epoch(n);
+  node[n].role := ROOT;
+  node[n].root := n;
+  undefine node[n].parent;
+  undefine node[n].parent_hop;
+  node[n].parent_stale := false;
+  -- a root that never locked takes its own time as network time
+  node[n].in_sync := true;
+  if issued < MAX_SYNCS then
+    request_sync(n, s);
+  else
+    node[n].seq := s;
+    undefine node[n].ghost;
+  endif;
+end;
+
+-- Take a point and schedule its relay
+procedure take_point(n: node_t; f: frame_t);
+begin
+  assert !isundefined(node[n].root) & f.root = node[n].root "point of another root";
+  if node[n].points < PROMOTE_POINTS then
+    node[n].points := node[n].points + 1;
+  endif;
+  node[n].fit_busy := true;
+  node[n].fit_ghost := f.ghost;
+  drop_relay(n);
+  node[n].tx_retry_ok := false;
+  if f.hop + 1 < HOP_LIMIT then
+    if !(RELAY_MEMORY & !isundefined(node[n].last_root) &
+         node[n].last_root = f.root & node[n].last_seq = f.seq) then
+      node[n].relay := RELAY_WAIT;
+      node[n].relay_frame := f;
+      node[n].relay_frame.src := n;
+      node[n].relay_frame.hop := f.hop + 1;
+    endif;
+  endif;
+end;
+
+procedure accept(n: node_t; f: frame_t);
+begin
+  node[n].seq := f.seq;
+  node[n].ghost := f.ghost;
+  node[n].parent := f.src;
+  node[n].parent_hop := f.hop;
+  node[n].parent_stale := false;
+  take_point(n, f);
+end;
+
+-- Remove a frame and close the gap
+procedure remove_frame(n: node_t; i: slot_t);
+begin
+  for j: slot_t do
+    if j >= i & j < QUEUE_DEPTH - 1 then
+      air[n].valid[j] := air[n].valid[j + 1];
+      air[n].frame[j] := air[n].frame[j + 1];
+    endif;
+  endfor;
+  air[n].valid[QUEUE_DEPTH - 1] := false;
+  undefine air[n].frame[QUEUE_DEPTH - 1];
+end;
+
+-- Send a frame to every other node
+procedure broadcast(n: node_t; f: frame_t);
+var placed: boolean;
+begin
+  for m: node_t do
+    if m != n then
+      placed := false;
+      for i: slot_t do
+        if !placed & !air[m].valid[i] then
+          air[m].valid[i] := true;
+          air[m].frame[i] := f;
+          placed := true;
+        endif;
+      endfor;
+    endif;
+  endfor;
+end;
+
+startstate "cold start"
+  for n: node_t do
+    undefine node[n];
+    node[n].role := UNSYNCED;
+    node[n].parent_stale := false;
+    node[n].points := 0;
+    node[n].in_sync := false;
+    node[n].fit_busy := false;
+    node[n].relay := RELAY_NONE;
+    node[n].relay_backoff := false;
+    node[n].relay_fit := false;
+    node[n].relay_retries := 0;
+    node[n].relay_is_sync := false;
+    node[n].tx_busy := false;
+    node[n].tx_retry_ok := false;
+    node[n].tx_retries := 0;
+    node[n].tx_is_sync := false;
+    node[n].has_sent := false;
+    for i: slot_t do
+      air[n].valid[i] := false;
+      undefine air[n].frame[i];
+    endfor;
+    for r: node_t do
+      for g: ghost_t do
+        relayed[n][r][g] := false;
+      endfor;
+    endfor;
+  endfor;
+  issued := 0;
+endstartstate;
+
+ruleset n: node_t do
+
+  -- Receive one frame, in any order
+  ruleset i: slot_t do
+    rule "receive"
+      air[n].valid[i]
+    ==>
+    var f: frame_t;
+    begin
+      f := air[n].frame[i];
+      remove_frame(n, i);
+
+      if f.root = n then
+        -- drop and count
+      elsif node[n].role = UNSYNCED | f.root < node[n].root then
+        if node[n].role != UNSYNCED then new_epoch(n); endif;
+        node[n].role := FOLLOWER;
+        node[n].root := f.root;
+        accept(n, f);
+      elsif f.root > node[n].root then
+        -- drop and count
+      elsif node[n].role = ROOT then
+        error "root heard a frame of its own root ID from a follower";
+      elsif newer(f.seq, node[n].seq) then
+        if f.src = node[n].parent | f.hop <= node[n].parent_hop | node[n].parent_stale then
+          assert f.ghost > node[n].ghost "accepted sequence is not newer";
+          accept(n, f);
+        endif;
+      elsif f.seq = node[n].seq then
+        assert f.ghost = node[n].ghost "same wire sequence, different sync";
+        if f.hop < node[n].parent_hop then
+          node[n].parent := f.src;
+          node[n].parent_hop := f.hop;
+        endif;
+      elsif newer(node[n].seq, f.seq) | (f.seq + SEQ_MOD - node[n].seq) % SEQ_MOD = SEQ_HALF then
+        -- older, drop and count
+      else
+        error "frame matches no row";
+      endif;
+    endrule;
+
+    rule "lose frame"
+      air[n].valid[i]
+    ==>
+    begin
+      remove_frame(n, i);
+    endrule;
+  endruleset;
+
+  -- Root sync period
+  rule "sync period"
+    node[n].role = ROOT & issued < MAX_SYNCS
+  ==>
+  begin
+    request_sync(n, (node[n].seq + 1) % SEQ_MOD);
+  endrule;
+
+  -- Parent stale after 1.5 sync periods
+  rule "parent stale"
+    node[n].role = FOLLOWER & !node[n].parent_stale
+  ==>
+  begin
+    node[n].parent_stale := true;
+  endrule;
+
+  -- Follower timeout
+  rule "root timeout"
+    node[n].role = FOLLOWER & (!TIMEOUT_WAITS_FOR_AIR | air_quiet())
+  ==>
+  begin
+    if eligible(n) then
+      become_root(n, false);
+    else
+      become_unsynced(n);
+    endif;
+  endrule;
+
+  -- Election from unsynced
+  rule "election"
+    node[n].role = UNSYNCED & eligible(n) & (!TIMEOUT_WAITS_FOR_AIR | air_quiet())
+  ==>
+  begin
+    become_root(n, true);
+  endrule;
+
+  -- Promotion of a lower-ID follower
+  rule "promotion"
+    node[n].role = FOLLOWER & eligible(n) & n < node[n].root &
+    node[n].in_sync & node[n].points = PROMOTE_POINTS
+  ==>
+  begin
+    become_root(n, false);
+  endrule;
+
+  -- Fit of the newest point applied, in or out of sync
+  ruleset alarm: boolean do
+    rule "fit applied"
+      node[n].fit_busy
+    ==>
+    begin
+      node[n].fit_busy := false;
+      node[n].in_sync := !alarm;
+      if node[n].relay = RELAY_WAIT & !node[n].relay_is_sync &
+         node[n].relay_frame.ghost = node[n].fit_ghost then
+        if alarm & ALARM_DROPS_RELAY then
+          drop_relay(n);
+        else
+          node[n].relay_fit := true;
+        endif;
+      endif;
+      undefine node[n].fit_ghost;
+    endrule;
+  endruleset;
+
+  rule "fit dropped"
+    node[n].fit_busy
+  ==>
+  begin
+    node[n].fit_busy := false;
+    if node[n].relay = RELAY_WAIT & !node[n].relay_is_sync &
+       node[n].relay_frame.ghost = node[n].fit_ghost then
+      drop_relay(n);
+    endif;
+    undefine node[n].fit_ghost;
+  endrule;
+
+  rule "backoff expired"
+    node[n].relay = RELAY_WAIT & !node[n].relay_backoff
+  ==>
+  begin
+    node[n].relay_backoff := true;
+  endrule;
+
+  -- Release a relay or root sync to the transmitter
+  rule "commit"
+    node[n].relay = RELAY_WAIT & node[n].relay_backoff & node[n].relay_fit &
+    node[n].in_sync & !node[n].tx_busy
+  ==>
+  begin
+    assert node[n].role != UNSYNCED & node[n].relay_frame.root = node[n].root
+      "relay of an ended epoch released";
+    assert node[n].relay_is_sync = (node[n].role = ROOT) "relay kind does not match role";
+    node[n].tx_busy := true;
+    node[n].tx_frame := node[n].relay_frame;
+    node[n].tx_retry_ok := true;
+    node[n].tx_retries := node[n].relay_retries;
+    node[n].tx_is_sync := node[n].relay_is_sync;
+    if !node[n].relay_is_sync then
+      node[n].last_root := node[n].relay_frame.root;
+      node[n].last_seq := node[n].relay_frame.seq;
+    endif;
+    drop_relay(n);
+  endrule;
+
+  rule "tx done"
+    node[n].tx_busy
+  ==>
+  begin
+    if !node[n].tx_is_sync then
+      assert !relayed[n][node[n].tx_frame.root][node[n].tx_frame.ghost]
+        "second relay of one sequence";
+      relayed[n][node[n].tx_frame.root][node[n].tx_frame.ghost] := true;
+    endif;
+    broadcast(n, node[n].tx_frame);
+    node[n].tx_busy := false;
+    undefine node[n].tx_frame;
+    node[n].tx_retry_ok := false;
+    node[n].tx_retries := 0;
+    node[n].tx_is_sync := false;
+  endrule;
+
+  rule "cca abort"
+    node[n].tx_busy
+  ==>
+  begin
+    -- retry only if nothing replaced the frame in the meantime
+    if node[n].tx_retry_ok & node[n].tx_retries < MAX_RETRIES & node[n].relay = RELAY_NONE then
+      node[n].relay := RELAY_WAIT;
+      node[n].relay_frame := node[n].tx_frame;
+      node[n].relay_backoff := false;
+      node[n].relay_fit := true;
+      node[n].relay_retries := node[n].tx_retries + 1;
+      node[n].relay_is_sync := node[n].tx_is_sync;
+    endif;
+    node[n].tx_busy := false;
+    undefine node[n].tx_frame;
+    node[n].tx_retry_ok := false;
+    node[n].tx_retries := 0;
+    node[n].tx_is_sync := false;
+  endrule;
+
+endruleset;
+
+-- Quiet network
+rule "idle"
+  issued = MAX_SYNCS &
+  forall n: node_t do
+    !node[n].tx_busy & node[n].relay != RELAY_WAIT &
+    forall i: slot_t do !air[n].valid[i] endforall
+  endforall
+==>
+begin
+endrule;
+
+invariant "one root ID per root"
+  forall n: node_t do node[n].role = ROOT -> node[n].root = n endforall;
+
+invariant "unsynced node holds no relay"
+  forall n: node_t do node[n].role = UNSYNCED -> node[n].relay = RELAY_NONE endforall;
+
+liveness "network drains"
+  forall n: node_t do
+    !node[n].tx_busy & node[n].relay != RELAY_WAIT &
+    forall i: slot_t do !air[n].valid[i] endforall
+  endforall;
