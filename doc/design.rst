@@ -123,7 +123,11 @@ Frame tags and point ids
 
 cty_stamp owns the 4-bit RX tag counter. An RX SFD taken in cycle s gives a
 frame start with the tag in cycle s + 1, together with the first byte that
-may follow. cty_flood numbers its points with a 3-bit id. The fit and the
+may follow. cty_flood numbers its points with an 8-bit id. A sync frame
+takes at least 24 cycles, so at most 167 points fit in the 4,003 cycles
+from a point to its fit, and an id cannot come round while an older fit of
+the same id is still pending. A 3-bit id could, with eight points sent back
+to back. The fit and the
 fit outcome carry the id of the newest point, so cty_flood releases a relay
 only when the fit of its own point has been applied.
 

@@ -22,7 +22,7 @@ package cty_pkg;
   localparam int unsigned HOP_W = 8;
   localparam int unsigned TAG_W = 4;
   localparam int unsigned EPOCH_W = 8;
-  localparam int unsigned POINT_ID_W = 3;
+  localparam int unsigned POINT_ID_W = 8;
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned PHR_LEN_W = 7;
 

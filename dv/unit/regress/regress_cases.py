@@ -228,7 +228,7 @@ class Bench:
         return arrival
 
     def next_id(self):
-        self.id = (self.id + 1) % 8
+        self.id = (self.id + 1) % 256
         return self.id
 
     async def settle(self, cycles=FIT_WAIT):
