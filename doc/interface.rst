@@ -510,9 +510,11 @@ Timeouts, election and promotion
 * A root-eligible follower whose node ID is lower than the root's promotes
   itself to root once it is in sync and has accepted eight points from that
   root, counting the point with which the root was adopted.
-* A new root continues the sequence: its first sync carries the newest
-  accepted sequence plus one (or 1 after an election from unsynced), and is
-  requested in the cycle after it becomes root.
+* A new root continues the sequence: its first sync carries the newer of
+  the newest accepted sequence and the last sequence it sent itself as root,
+  plus one, and is requested in the first cycle in which it is root. A node
+  that was root before and is elected again therefore never repeats a
+  sequence that its followers have already accepted from it.
 
 Sending
 ~~~~~~~
@@ -531,7 +533,18 @@ pending relay. If the older relay is already committed, it completes or
 aborts without retry, and the new one is requested after it ends.
 
 An accepted sequence that gets no relay because of the hop limit still
-cancels the pending relay of the older sequence.
+cancels the pending relay of the older sequence. A relay whose fit applies
+while the node is not in sync (a one-point step, or a phase alarm) is
+dropped, because no later event would release it. A relay is also never
+scheduled for the root and sequence of the last relay that this node
+committed, whatever the epoch, so a node that loses and regains a root
+cannot send one sequence twice.
+
+At most one relay per sequence also relies on one rule for the flood
+timing, which you must keep when you program it: ROOT_TIMEOUT must exceed
+HOP_LIMIT × (MAX_RETRIES + 1) × (2\ :sup:`BACKOFF_EXP` × BACKOFF_UNIT +
+the duration of a sync frame). A shorter timeout lets a node time out and
+readopt the root while copies of an older sequence are still on the air.
 
 A CCA abort retries the same frame after a new backoff. A relay retry waits
 again for in-sync status, and a root sync retry waits only for its backoff.
@@ -559,17 +572,23 @@ with o = T − x.
   of the frame's last PSDU byte. A newer point restarts the fit, so only the
   newest fit is applied.
 * Points older than AGE_LIMIT × 2\ :sup:`16` ticks relative to the newest
-  are dropped first. A point whose offset differs from the newest by more
+  (x_new − x above the limit, in whole ticks) are dropped first. A point whose offset differs from the newest by more
   than ±2\ :sup:`31`/64 ticks is dropped.
-* With n = 1 the rate of the previous fit is kept and only the offset is
-  fitted.
+* With n = 1 the rate of the last delivered fit is kept (zero after reset,
+  and kept across an epoch change) and only the offset is fitted.
+* The table is a circular buffer of eight slots. A point removed as an
+  outlier or by age leaves its slot empty until the circular write reaches
+  it again, so a fit can use fewer than eight points although eight were
+  received.
 * With n ≥ 4, the point with the largest residual is examined. If its
   residual exceeds OUTLIER_LIMIT (1/64 tick), it is removed and the line is
   refitted once. If that point is the newest, it is kept aside as a suspect
   and the fit uses the older points. If the next newest point is also the
   worst outlier while a suspect is kept, the older points are dropped and
   the line is fitted to the suspect and the newest point. Otherwise the
-  suspect is discarded.
+  suspect is discarded. A fit made without a suspect newest point is
+  delivered normally and carries that point's id, so the point's relay is
+  released by it.
 * A fit whose rate does not fit the 30-bit field is dropped, counted in
   FIT_DROP and raises FIT_DROP. Its relay is dropped. A point that is
   rejected so that no fit results (its offset out of range) is handled
