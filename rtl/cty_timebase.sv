@@ -79,8 +79,10 @@ module cty_timebase
   logic             [ SLEW_TERM_W-1:0]                   slew_now;
   logic                                                  slew_carry_now;
   nt_t                                                   base;
-  logic signed      [  FRAC_SUM_W-1:0]                   frac_sum;
-  logic             [     LOCAL_W-2:0]                   tick_upper_plus_one;
+  logic             [  FRAC_SUM_W-1:0]                   frac_rate;
+  logic             [  FRAC_SUM_W-1:0]                   frac_slew;
+  logic             [  FRAC_SUM_W-1:0]                   frac_sum;
+  local_t                                                tick_plus_two;
 
   logic signed      [        NT_W-1:0]                   error;
   logic                                                  error_big;
@@ -120,9 +122,19 @@ module cty_timebase
   timebase_events_t                                      events_q;
   fit_event_t                                            flood_fit_q;
 
+  // Add with a ripple carry, which is the smallest adder and fits the cycle
+  function automatic local_t ripple_add(local_t a, local_t b, logic carry_in);
+    logic carry;
+    carry = carry_in;
+    for (int i = 0; i < LOCAL_W; i++) begin
+      ripple_add[i] = a[i] ^ b[i] ^ carry;
+      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+    end
+  endfunction
+
   // Advance or preset the local counter
   always_comb begin
-    local_d = local_q + 1'b1;
+    local_d = ripple_add(local_q, '0, 1'b1);
     if (regs_timebase_cmd.preset && !regs_timebase_enable) begin
       local_d = regs_timebase_cmd.preset_value;
     end
@@ -289,12 +301,24 @@ module cty_timebase
   // Leave the old slew out of the apply cycle, because its window ends there
   assign slew_now = slew_q & {SLEW_TERM_W{!apply}};
   assign slew_carry_now = slew_carry_q && !apply;
-  assign frac_sum = $signed(
-      {2'b00, base.frac}
-  ) + FRAC_SUM_W'(rate_d) + FRAC_SUM_W'($signed(
-      slew_now
-  )) + FRAC_SUM_W'(slew_carry_now);
-  assign tick_upper_plus_one = base.tick[LOCAL_W-1:1] + 1'b1;
+  assign frac_rate = FRAC_SUM_W'(rate_d);
+  assign frac_slew = FRAC_SUM_W'($signed(slew_now));
+
+  // Reduce the three fraction terms with one carry-save row, then ripple
+  always_comb begin
+    logic carry;
+    logic [FRAC_SUM_W-1:0] save_sum;
+    logic [FRAC_SUM_W-1:0] save_carry;
+    save_sum = {2'b00, base.frac} ^ frac_rate ^ frac_slew;
+    save_carry = (({2'b00, base.frac} & frac_rate) | (({2'b00, base.frac} | frac_rate) & frac_slew)) << 1;
+    carry = slew_carry_now;
+    for (int i = 0; i < FRAC_SUM_W; i++) begin
+      frac_sum[i] = save_sum[i] ^ save_carry[i] ^ carry;
+      carry = (save_sum[i] & save_carry[i]) | (carry & (save_sum[i] ^ save_carry[i]));
+    end
+  end
+
+  assign tick_plus_two = ripple_add(base.tick, LOCAL_W'(2), 1'b0);
 
   // Advance the integer part by 0, 1 or 2 from one incrementer on bits 47:1
   always_comb begin
@@ -302,9 +326,9 @@ module cty_timebase
     if (frac_sum[NT_FRAC_W+1]) begin
       nt_d.tick = base.tick;
     end else if (frac_sum[NT_FRAC_W]) begin
-      nt_d.tick = {tick_upper_plus_one, base.tick[0]};
+      nt_d.tick = tick_plus_two;
     end else if (base.tick[0]) begin
-      nt_d.tick = {tick_upper_plus_one, 1'b0};
+      nt_d.tick = {tick_plus_two[LOCAL_W-1:1], 1'b0};
     end else begin
       nt_d.tick = {base.tick[LOCAL_W-1:1], 1'b1};
     end
@@ -321,7 +345,7 @@ module cty_timebase
   end
 
   // Compare channels on NT rounded to the nearest tick
-  assign nt_nearest = nt_q.tick + nt_q.frac[NT_FRAC_W-1];
+  assign nt_nearest = nt_q.tick + LOCAL_W'(nt_q.frac[NT_FRAC_W-1]);
 
   for (genvar channel = 0; channel < NUM_CMP; channel++) begin : g_cmp
     cty_timebase_cmp u_cmp (

@@ -24,17 +24,45 @@ module cty_timebase_cmp
   local_t                    value_q;
   local_t                    value_d;
   local_t                    distance;
+  logic   [  CMP_PERIOD_W:0] low_sum;
+  logic   [        HI_W-1:0] high_plus_one;
   local_t                    reload;
   logic   [CMP_PERIOD_W-1:0] period_q;
   logic                      armed_q;
   logic                      armed_d;
 
-  // Fire once NT + 1/2 has reached the value
-  assign distance = nt_nearest - value_q;
-  assign fire     = armed_q && !distance[LOCAL_W-1];
+  // Add with a ripple carry, which is the smallest adder and fits the cycle
+  function automatic local_t ripple_add(local_t a, local_t b, logic carry_in);
+    logic carry;
+    carry = carry_in;
+    for (int i = 0; i < LOCAL_W; i++) begin
+      ripple_add[i] = a[i] ^ b[i] ^ carry;
+      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+    end
+  endfunction
 
-  // Reload by the period; the adder passes the value through when idle
-  assign reload   = value_q + LOCAL_W'(period_q & {CMP_PERIOD_W{fire}});
+  // Fire once NT + 1/2 has reached the value
+  assign distance = ripple_add(nt_nearest, ~value_q, 1'b1);
+  assign fire = armed_q && !distance[LOCAL_W-1];
+
+  // Reload by the period; the adder passes the value through when idle.
+  // The high word is incremented ahead and selected, to keep the path from fire short.
+  always_comb begin
+    logic [CMP_PERIOD_W-1:0] addend;
+    logic carry;
+    addend = period_q & {CMP_PERIOD_W{fire}};
+    carry  = 1'b0;
+    for (int i = 0; i < CMP_PERIOD_W; i++) begin
+      low_sum[i] = value_q[i] ^ addend[i] ^ carry;
+      carry = (value_q[i] & addend[i]) | (carry & (value_q[i] ^ addend[i]));
+    end
+    low_sum[CMP_PERIOD_W] = carry;
+  end
+
+  assign high_plus_one = value_q[LOCAL_W-1:CMP_PERIOD_W] + 1'b1;
+  assign reload[CMP_PERIOD_W-1:0] = low_sum[CMP_PERIOD_W-1:0];
+  assign reload[LOCAL_W-1:CMP_PERIOD_W] = low_sum[CMP_PERIOD_W]
+      ? high_plus_one : value_q[LOCAL_W-1:CMP_PERIOD_W];
 
   // Overlay host writes on the reloaded value
   always_comb begin
