@@ -69,7 +69,6 @@ module cty_flood
   // Point register
   logic                               point_valid_q;
   stamp_t                             point_x_q;
-  air_time_t                          point_t_q;
 
   // Send slot
   logic                               slot_valid_q;
@@ -79,9 +78,6 @@ module cty_flood
   logic                               retry_ok_q;
   logic                               raised_q;
   logic          [       RETRY_W-1:0] retries_q;
-  logic          [    POINT_ID_W-1:0] slot_id_q;
-  tx_req_t                            slot_q;
-  tx_req_t                            slot_d;
   logic          [        SLOT_W-1:0] backoff_slots_q;
   logic          [        SLOT_W-1:0] backoff_slots_d;
   logic          [BACKOFF_UNIT_W-1:0] backoff_unit_q;
@@ -109,6 +105,10 @@ module cty_flood
   assign parent_stale = {1'b0, timer_q} >= stale_limit;
 
   // Compare the received sync
+  // A sync that meets an offered request that is not taken is ignored, because
+  // the request is formed from the state that the sync would change. In
+  // cty_tsu the TX unit is always ready when a request is offered.
+  logic                     slot_hold;
   sync_fields_t             sync_fields;
   logic                     sync_in;
   logic                     root_own;
@@ -124,7 +124,7 @@ module cty_flood
   logic                     relay_allowed;
 
   assign sync_fields = stamp_flood_sync.fields;
-  assign sync_in = stamp_flood_sync.valid && regs_flood_enable && enable_q
+  assign sync_in = stamp_flood_sync.valid && regs_flood_enable && enable_q && !slot_hold
       && (sync_fields.hop < regs_flood_cfg.hop_limit);
   assign root_own = sync_fields.root == regs_flood_cfg.node_id;
   assign root_lower = sync_fields.root < root_id_q;
@@ -135,8 +135,9 @@ module cty_flood
   assign from_parent = sync_fields.src == parent_q;
   assign hop_not_worse = sync_fields.hop <= parent_hop_q;
   assign hop_better = sync_fields.hop < parent_hop_q;
+  // A taken sync has its hop below the limit, so equality ends the relay
   assign relay_hop = {1'b0, sync_fields.hop} + 1'b1;
-  assign relay_allowed = relay_hop < {1'b0, regs_flood_cfg.hop_limit};
+  assign relay_allowed = relay_hop != {1'b0, regs_flood_cfg.hop_limit};
 
   // Classify the received sync
   logic sync_adopt;
@@ -169,8 +170,7 @@ module cty_flood
 
   assign sync_take = sync_adopt || sync_accept;
 
-  // Hold the offered request
-  logic slot_hold;
+  // Offer the request
   logic request_taken;
   logic backoff_expired;
   logic release_ok;
@@ -179,7 +179,22 @@ module cty_flood
   assign release_ok = backoff_expired && slot_fit_q
       && (role_q == ROLE_ROOT || timebase_flood_state.in_sync);
   assign flood_txins_req_valid = slot_valid_q && !flight_q && (raised_q || release_ok);
-  assign flood_txins_req = slot_q;
+
+  // Form the request from the state of the newest accepted sync. Every change
+  // of that state replaces or drops the slot, so the request and its retries
+  // keep their contents.
+  always_comb begin
+    if (role_q == ROLE_ROOT) begin
+      flood_txins_req.root = regs_flood_cfg.node_id;
+      flood_txins_req.hop  = '0;
+      flood_txins_req.corr = '0;
+    end else begin
+      flood_txins_req.root = root_id_q;
+      flood_txins_req.hop  = last_hop_q + 1'b1;
+      flood_txins_req.corr = last_corr_q;
+    end
+    flood_txins_req.seq = seq_q;
+  end
   assign slot_hold = flood_txins_req_valid && !txins_flood_req_ready;
   assign request_taken = flood_txins_req_valid && txins_flood_req_ready;
 
@@ -308,10 +323,10 @@ module cty_flood
 
   // Replace, cancel or retry the slot
   assign fit_applied = timebase_flood_fit.applied && (timebase_flood_fit.epoch == epoch_q)
-      && (timebase_flood_fit.id == slot_id_q);
+      && (timebase_flood_fit.id == point_id_q);
   assign fit_dropped = regress_flood_fit.dropped && (regress_flood_fit.epoch == epoch_q)
-      && (regress_flood_fit.id == slot_id_q) && slot_valid_q && !slot_fit_q;
-  assign relay_write = !slot_hold && sync_take && relay_allowed;
+      && (regress_flood_fit.id == point_id_q) && slot_valid_q && !slot_fit_q;
+  assign relay_write = sync_take && relay_allowed;
   assign slot_write = relay_write || root_sync;
   assign slot_drop = !slot_hold && (epoch_step || sync_take || fit_dropped);
   assign retry_allowed = flight_q && txins_flood_state.aborted && retry_ok_q && !slot_write
@@ -331,20 +346,6 @@ module cty_flood
       slot_valid_d = 1'b0;
     end else begin
       slot_valid_d = slot_valid_q;
-    end
-  end
-
-  always_comb begin
-    if (relay_write) begin
-      slot_d.root = sync_fields.root;
-      slot_d.seq  = sync_fields.seq;
-      slot_d.hop  = relay_hop[HOP_W-1:0];
-      slot_d.corr = sync_fields.corr;
-    end else begin
-      slot_d.root = regs_flood_cfg.node_id;
-      slot_d.seq  = seq_next;
-      slot_d.hop  = '0;
-      slot_d.corr = '0;
     end
   end
 
@@ -428,16 +429,14 @@ module cty_flood
     end
   end
 
-  // Load the point payload every cycle because only the valid bit qualifies it.
+  // Load the point stamp every cycle because only the valid bit qualifies it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       point_valid_q <= 1'b0;
       point_x_q     <= '0;
-      point_t_q     <= '0;
     end else begin
       point_valid_q <= sync_take;
       point_x_q     <= stamp_flood_sync.stamp;
-      point_t_q     <= sync_fields.time_field;
     end
   end
 
@@ -450,8 +449,6 @@ module cty_flood
       retry_ok_q      <= 1'b0;
       raised_q        <= 1'b0;
       retries_q       <= '0;
-      slot_id_q       <= '0;
-      slot_q          <= '0;
       backoff_slots_q <= '0;
       backoff_unit_q  <= '0;
       lfsr_q          <= '0;
@@ -477,8 +474,6 @@ module cty_flood
       end
 
       if (slot_write) begin
-        slot_q     <= slot_d;
-        slot_id_q  <= point_id_q + 1'b1;
         slot_fit_q <= root_sync;
         retries_q  <= '0;
       end else begin
@@ -498,7 +493,9 @@ module cty_flood
   assign flood_regress_point.epoch = epoch_q;
   assign flood_regress_point.id = point_id_q;
   assign flood_regress_point.x = point_x_q;
-  assign flood_regress_point.t = point_t_q;
+  // The time field is still held in the cycle of the point, because the RX
+  // parser keeps the fields until the next frame's first PSDU byte.
+  assign flood_regress_point.t = sync_fields.time_field;
 
   assign flood_regs_status.role = role_q;
   assign flood_regs_status.root = root_id_q;

@@ -14,7 +14,8 @@ module cty_flood_chk
     input tx_req_t                     flood_txins_req,
     input logic                        txins_flood_req_ready,
     input tx_state_t                   txins_flood_state,
-    input flood_status_t               flood_regs_status
+    input flood_status_t               flood_regs_status,
+    input sync_rx_t                    stamp_flood_sync
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -97,6 +98,13 @@ module cty_flood_chk
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_regress_point.valid |-> flood_regress_point.epoch == flood_all_epoch);
 
+  // The point time is read from the held sync fields
+  a_point_time_held :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    flood_regress_point.valid |-> $stable(
+      stamp_flood_sync.fields.time_field
+  ));
+
   // Roles
   a_role_legal :
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
@@ -131,5 +139,6 @@ bind cty_flood cty_flood_chk u_flood_chk (
     .flood_txins_req      (flood_txins_req),
     .txins_flood_req_ready(txins_flood_req_ready),
     .txins_flood_state    (txins_flood_state),
-    .flood_regs_status    (flood_regs_status)
+    .flood_regs_status    (flood_regs_status),
+    .stamp_flood_sync     (stamp_flood_sync)
 );
