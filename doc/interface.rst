@@ -487,8 +487,8 @@ frame.
    * - same root, older sequence
      - drop and count
 
-The parent is stale when no sync has been accepted for SYNC_PERIOD +
-floor(SYNC_PERIOD / 2) ticks. An accepted or adopted sync raises
+The parent is stale when no sync has been accepted for 2 × SYNC_PERIOD
+ticks. An accepted or adopted sync raises
 SYNC_ACCEPT, updates LAST_HOP and LAST_CORR, and restarts the root timeout.
 Frames dropped and counted increment SYNC_DROP, and so does a good sync
 frame whose stamp was no longer in the queue. A frame from another sender
