@@ -20,6 +20,7 @@ module cty_rxparse
   localparam int unsigned CRC_W = FCS_BYTES * BYTE_W;
   localparam int unsigned PAYLOAD_W = PAY_BYTES * BYTE_W;
   localparam int unsigned MIN_PHR_LEN = FCS_BYTES;
+  localparam int unsigned INDEX_W = TMPL_LEN_W;
 
   typedef enum logic [1:0] {
     RX_IDLE,
@@ -30,15 +31,15 @@ module cty_rxparse
   rx_state_e                 state_q;
   rx_state_e                 state_d;
   logic      [    TAG_W-1:0] tag_q;
-  logic      [PHR_LEN_W-1:0] length_q;
-  logic      [PHR_LEN_W-1:0] count_q;
-  logic      [PHR_LEN_W-1:0] count_d;
+  logic      [PHR_LEN_W-1:0] left_q;
+  logic      [PHR_LEN_W-1:0] left_d;
+  logic      [  INDEX_W-1:0] index_q;
+  logic                      length_ok_q;
   logic      [    CRC_W-1:0] crc_q;
   logic      [    CRC_W-1:0] crc_next;
   logic                      match_q;
   logic      [PAYLOAD_W-1:0] payload_q;
-  logic      [   BYTE_W-1:0] source_lo_q;
-  logic      [   BYTE_W-1:0] source_hi_q;
+  logic      [NODE_ID_W-1:0] source_q;
 
   logic                      verdict_q;
   logic                      verdict_ok_q;
@@ -51,11 +52,10 @@ module cty_rxparse
   logic                      last_byte;
   logic                      phr_short;
   logic                      template_ok;
-  logic                      length_ok;
   logic                      header_byte;
   logic                      header_mismatch;
   logic                      payload_byte;
-  logic      [PHR_LEN_W-1:0] source_index;
+  logic                      source_byte;
 
   // Classify the cycle
   always_comb begin
@@ -64,24 +64,23 @@ module cty_rxparse
     phr_byte = regs_rxparse_enable && radio_rxparse_valid && radio_rxparse_phr &&
         (start || (state_q == RX_WAIT_PHR));
     body_byte = regs_rxparse_enable && radio_rxparse_valid && !start && (state_q == RX_BODY);
-    last_byte = body_byte && (count_q + 1'b1 == length_q);
+    last_byte = body_byte && (left_q == PHR_LEN_W'(1));
     phr_short = phr_byte && (radio_rxparse_data[PHR_LEN_W-1:0] < PHR_LEN_W'(MIN_PHR_LEN));
   end
 
   // Compare the header under the mask
   always_comb begin
-    header_byte = body_byte && (count_q < PHR_LEN_W'(regs_rxparse_template.len));
-    header_mismatch = header_byte && regs_rxparse_template.mask[count_q[TMPL_IDX_W-1:0]] &&
-        (radio_rxparse_data != regs_rxparse_template.bytes[count_q[TMPL_IDX_W-1:0]]);
-    payload_byte = body_byte && (count_q < length_q - PHR_LEN_W'(FCS_BYTES));
-    source_index = PHR_LEN_W'(regs_rxparse_template.src_offset);
+    header_byte = body_byte && (index_q < regs_rxparse_template.len);
+    header_mismatch = header_byte && regs_rxparse_template.mask[index_q[TMPL_IDX_W-1:0]] &&
+        (radio_rxparse_data != regs_rxparse_template.bytes[index_q[TMPL_IDX_W-1:0]]);
+    payload_byte = body_byte && (left_q > PHR_LEN_W'(FCS_BYTES));
+    source_byte = body_byte && (index_q <= INDEX_W'(regs_rxparse_template.src_offset) + 1'b1);
   end
 
-  // Check the template and the sync length
+  // Check the template
   always_comb begin
     template_ok = (regs_rxparse_template.len >= TMPL_LEN_W'(TMPL_MIN_LEN)) &&
         (regs_rxparse_template.len <= TMPL_LEN_W'(TMPL_BYTES));
-    length_ok = length_q == PHR_LEN_W'(regs_rxparse_template.len) + PHR_LEN_W'(SYNC_EXTRA_BYTES);
   end
 
   cty_crc16 u_crc16 (
@@ -99,20 +98,28 @@ module cty_rxparse
     if (!regs_rxparse_enable) state_d = RX_IDLE;
   end
 
+  // Count the bytes left in the frame
   always_comb begin
-    count_d = count_q;
-    if (phr_byte) count_d = '0;
-    else if (body_byte) count_d = count_q + 1'b1;
+    left_d = left_q;
+    if (phr_byte) left_d = radio_rxparse_data[PHR_LEN_W-1:0];
+    else if (body_byte) left_d = left_q - 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= RX_IDLE;
-      count_q <= '0;
+      left_q  <= '0;
     end else begin
       state_q <= state_d;
-      count_q <= count_d;
+      left_q  <= left_d;
     end
+  end
+
+  // Index the header, holding at the top so that the source never shifts again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) index_q <= '0;
+    else if (phr_byte) index_q <= '0;
+    else if (body_byte && (index_q != '1)) index_q <= index_q + 1'b1;
   end
 
   // Capture the tag and the PHR length
@@ -122,8 +129,11 @@ module cty_rxparse
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) length_q <= '0;
-    else if (phr_byte) length_q <= radio_rxparse_data[PHR_LEN_W-1:0];
+    if (!rst_n) length_ok_q <= 1'b0;
+    else if (phr_byte) begin
+      length_ok_q <= radio_rxparse_data[PHR_LEN_W-1:0] ==
+          PHR_LEN_W'(regs_rxparse_template.len) + PHR_LEN_W'(SYNC_EXTRA_BYTES);
+    end
   end
 
   // Run the FCS and the header match
@@ -145,15 +155,10 @@ module cty_rxparse
     else if (payload_byte) payload_q <= {radio_rxparse_data, payload_q[PAYLOAD_W-1:BYTE_W]};
   end
 
-  // Capture the source address
+  // Shift the header in up to the source address
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_lo_q <= '0;
-      source_hi_q <= '0;
-    end else begin
-      if (body_byte && (count_q == source_index)) source_lo_q <= radio_rxparse_data;
-      if (body_byte && (count_q == source_index + 1'b1)) source_hi_q <= radio_rxparse_data;
-    end
+    if (!rst_n) source_q <= '0;
+    else if (source_byte) source_q <= {radio_rxparse_data, source_q[NODE_ID_W-1:BYTE_W]};
   end
 
   // Register the verdict of a complete frame
@@ -165,7 +170,7 @@ module cty_rxparse
     end else begin
       verdict_q      <= last_byte || phr_short;
       verdict_ok_q   <= last_byte && (crc_next == '0);
-      verdict_sync_q <= last_byte && (crc_next == '0) && length_ok && template_ok && match_q;
+      verdict_sync_q <= last_byte && (crc_next == '0) && length_ok_q && template_ok && match_q;
     end
   end
 
@@ -177,7 +182,7 @@ module cty_rxparse
     rxparse_stamp_verdict.tag = tag_q;
     rxparse_stamp_verdict.fcs_ok = verdict_q && verdict_ok_q;
     rxparse_stamp_verdict.is_sync = verdict_q && verdict_sync_q;
-    rxparse_stamp_verdict.fields.src = {source_hi_q, source_lo_q};
+    rxparse_stamp_verdict.fields.src = source_q;
     rxparse_stamp_verdict.fields.root = payload_q[PAY_ROOT_OFFSET*BYTE_W+:NODE_ID_W];
     rxparse_stamp_verdict.fields.seq = payload_q[PAY_SEQ_OFFSET*BYTE_W+:SEQ_W];
     rxparse_stamp_verdict.fields.hop = payload_q[PAY_HOP_OFFSET*BYTE_W+:HOP_W];

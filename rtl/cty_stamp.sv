@@ -68,26 +68,34 @@ module cty_stamp
   entry_mask_t                 tx_select;
   entry_mask_t                 becomes_ready;
   entry_mask_t                 becomes_free;
+  entry_mask_t                 stamp_write;
 
   // RX capture
   logic          [  TAG_W-1:0] rx_tag_q;
   rx_start_t                   start_q;
   logic                        rx_take;
-  stamp_t                      rx_stamp;
 
   // TX capture
   logic                        tx_started_q;
   logic                        tx_captured_q;
   logic                        tx_waiting_q;
-  logic          [DELAY_W-1:0] tx_delay_q;
+  logic                        tx_deferred_q;
+  logic          [DELAY_W-1:0] tx_count_q;
+  logic          [DELAY_W-1:0] tx_count_d;
   logic                        tx_take;
   logic                        tx_allocate;
   logic                        abort_take;
   logic                        capture;
+  logic                        tx_write;
   logic          [DELAY_W-1:0] tx_delay;
-  stamp_t                      tx_stamp;
-  air_time_t                   tx_time_q;
-  logic                        tx_time_valid_q;
+
+  // Shared stamp adder
+  logic          [STAMP_W-1:0] stamp_base;
+  logic          [STAMP_W-1:0] stamp_operand;
+  logic          [STAMP_W-1:0] stamp_phase;
+  logic          [STAMP_W-1:0] partial_sum;
+  logic          [STAMP_W-1:0] partial_carry;
+  stamp_t                      write_stamp;
 
   // Verdict and flood hand-over
   logic                        verdict_take;
@@ -115,6 +123,17 @@ module cty_stamp
     return oldest;
   endfunction
 
+  // Add with a ripple carry, which is the smallest adder and fits the cycle
+  function automatic logic [AIR_TIME_W-1:0] ripple_add(logic [AIR_TIME_W-1:0] a,
+                                                       logic [AIR_TIME_W-1:0] b, logic carry_in);
+    logic carry;
+    carry = carry_in;
+    for (int i = 0; i < AIR_TIME_W; i++) begin
+      ripple_add[i] = a[i] ^ b[i] ^ carry;
+      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+    end
+  endfunction
+
   // Pick the lowest entry of a mask
   function automatic entry_mask_t lowest_of(entry_mask_t mask);
     return mask & (~mask + 1'b1);
@@ -130,11 +149,34 @@ module cty_stamp
     end
   end
 
-  // Compute both stamps
+  // Compute the stamp to write
+  // The TX stamp is written in the capture cycle, where the local counter has
+  // reached the whole ticks of the latency, so only the fraction is added. An
+  // RX allocation in that cycle takes the adder, and the TX write then waits
+  // with the tick taken back by the negative count of cycles waited.
   always_comb begin
-    rx_stamp = {timebase_stamp_local, PHASE_W'(0)} -
-        STAMP_W'({1'b0, regs_stamp_cfg.rx_latency} + CAL_W'(radio_stamp_phase));
-    tx_stamp = {timebase_stamp_local, PHASE_W'(0)} + STAMP_W'(regs_stamp_cfg.tx_latency);
+    stamp_base = {timebase_stamp_local, PHASE_W'(0)};
+    if (rx_take) begin
+      stamp_operand = ~STAMP_W'(regs_stamp_cfg.rx_latency);
+      stamp_phase   = ~STAMP_W'(radio_stamp_phase);
+    end else begin
+      stamp_operand = {
+        LOCAL_W'($signed(tx_deferred_q ? tx_count_q : '0)), regs_stamp_cfg.tx_latency[PHASE_W-1:0]
+      };
+      stamp_phase = '0;
+    end
+
+    // Reduce three terms with one carry-save row, then ripple
+    partial_sum = stamp_base ^ stamp_operand ^ stamp_phase;
+    partial_carry = {
+      (stamp_base[STAMP_W-2:0] & stamp_operand[STAMP_W-2:0]) |
+      (stamp_base[STAMP_W-2:0] & stamp_phase[STAMP_W-2:0]) |
+      (stamp_operand[STAMP_W-2:0] & stamp_phase[STAMP_W-2:0]),
+      rx_take
+    };
+    write_stamp =
+        STAMP_W'(ripple_add(AIR_TIME_W'(partial_sum), AIR_TIME_W'(partial_carry), rx_take));
+
     tx_delay = regs_stamp_cfg.tx_latency[CAL_W-1:PHASE_W];
   end
 
@@ -146,7 +188,8 @@ module cty_stamp
     abort_take = radio_stamp_cca_abort && txins_stamp_state.active && !tx_captured_q;
     tx_take = radio_stamp_tx_start && txins_stamp_state.active && !tx_started_q && !abort_take;
     tx_allocate = tx_take && regs_stamp_enable;
-    capture = (tx_take && (tx_delay == '0)) || (tx_waiting_q && (tx_delay_q == DELAY_W'(1'b1)));
+    capture = (tx_take && (tx_delay == '0)) || (tx_waiting_q && (tx_count_q == '0));
+    tx_write = ((capture && !abort_take) || tx_deferred_q) && !rx_take;
     radio_error = (radio_stamp_tx_start && !(txins_stamp_state.active && !tx_started_q)) ||
         (radio_stamp_cca_abort && !abort_take);
   end
@@ -192,6 +235,8 @@ module cty_stamp
         tx_ready_left, older_q
       );
     tx_overwrite = tx_allocate && (tx_available == '0);
+
+    stamp_write  = rx_select | (tx_write ? (tx_select | pending_tx_mask) : '0);
   end
 
   // Update entry states
@@ -212,17 +257,26 @@ module cty_stamp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-        entry_tx_q[i]    <= 1'b0;
-        entry_tag_q[i]   <= '0;
-        entry_stamp_q[i] <= '0;
+        entry_tx_q[i]  <= 1'b0;
+        entry_tag_q[i] <= '0;
       end
     end else begin
       for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
         if (rx_select[i] || tx_select[i]) begin
-          entry_tx_q[i]    <= tx_select[i];
-          entry_tag_q[i]   <= tx_select[i] ? '0 : rx_tag_q;
-          entry_stamp_q[i] <= tx_select[i] ? tx_stamp : rx_stamp;
+          entry_tx_q[i]  <= tx_select[i];
+          entry_tag_q[i] <= tx_select[i] ? '0 : rx_tag_q;
         end
+      end
+    end
+  end
+
+  // Write the RX stamp at allocation and the TX stamp at capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) entry_stamp_q[i] <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        if (stamp_write[i]) entry_stamp_q[i] <= write_stamp;
       end
     end
   end
@@ -255,14 +309,21 @@ module cty_stamp
     end
   end
 
+  // Count down to zero in the capture cycle, then below zero while the write waits
+  always_comb begin
+    tx_count_d = ripple_add(AIR_TIME_W'(tx_take ? tx_delay : tx_count_q), '1, 1'b0) [DELAY_W-1:0];
+  end
+
   // Track the TX attempt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_started_q  <= 1'b0;
       tx_captured_q <= 1'b0;
       tx_waiting_q  <= 1'b0;
-      tx_delay_q    <= '0;
+      tx_deferred_q <= 1'b0;
+      tx_count_q    <= '0;
     end else begin
+      tx_deferred_q <= ((capture && !abort_take) || tx_deferred_q) && rx_take;
       if (!txins_stamp_state.active || abort_take) begin
         tx_started_q  <= 1'b0;
         tx_captured_q <= 1'b0;
@@ -273,21 +334,22 @@ module cty_stamp
         if (tx_take) tx_waiting_q <= tx_delay != '0;
         else if (capture) tx_waiting_q <= 1'b0;
       end
-      if (tx_take) tx_delay_q <= tx_delay;
-      else if (tx_waiting_q) tx_delay_q <= tx_delay_q - 1'b1;
+      if (tx_take || tx_waiting_q || tx_deferred_q) tx_count_q <= tx_count_d;
     end
   end
 
-  // Capture the TX network time with the latency fraction
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_time_q       <= '0;
-      tx_time_valid_q <= 1'b0;
-    end else begin
-      tx_time_q <= timebase_stamp_network_time +
-          AIR_TIME_W'({regs_stamp_cfg.tx_latency[PHASE_W-1:0], FRACTION_SHIFT'(0)});
-      tx_time_valid_q <= capture && !abort_take;
-    end
+  // Hand the TX network time with the latency fraction to txins
+  // txins latches it in the capture cycle and sends it from the next.
+  always_comb begin
+    stamp_txins_event.time_valid = capture && !abort_take;
+    stamp_txins_event.time_field = ripple_add(
+      timebase_stamp_network_time,
+      AIR_TIME_W'({
+        regs_stamp_cfg.tx_latency[PHASE_W-1:0], FRACTION_SHIFT'(0)
+      }),
+      1'b0
+    );
+    stamp_txins_event.abort = abort_take;
   end
 
   // Hand a good sync frame and its stamp to flood
@@ -345,9 +407,6 @@ module cty_stamp
   end
 
   assign stamp_rxparse_start = start_q;
-  assign stamp_txins_event.time_valid = tx_time_valid_q;
-  assign stamp_txins_event.time_field = tx_time_q;
-  assign stamp_txins_event.abort = abort_take;
-  assign stamp_regs_events = events_q;
+  assign stamp_regs_events   = events_q;
 
 endmodule

@@ -25,7 +25,8 @@ module cty_txins
 );
 
   localparam int unsigned CRC_W = FCS_BYTES * BYTE_W;
-  localparam int unsigned FIELDS_W = (PAY_TIME_OFFSET * BYTE_W) + CORR_W;
+  localparam int unsigned IDS_W = PAY_TIME_OFFSET * BYTE_W;
+  localparam int unsigned FIELDS_W = IDS_W + CORR_W;
   localparam int unsigned TIME_BYTES = AIR_TIME_W / BYTE_W;
   localparam int unsigned CORR_BYTES = CORR_W / BYTE_W;
   localparam int unsigned COMP_SHIFT = AIR_FRAC_W - PHASE_W;
@@ -62,6 +63,8 @@ module cty_txins
   logic                       field_last;
   logic                       arithmetic;
   logic      [    BYTE_W-1:0] time_byte;
+  logic      [    BYTE_W-1:0] ids_byte;
+  logic      [    BYTE_W-1:0] corr_byte;
   logic      [    CORR_W-1:0] compensation;
   logic      [    BYTE_W-1:0] operand;
   logic      [    BYTE_W-1:0] addend;
@@ -76,12 +79,10 @@ module cty_txins
   end
 
   // Gate the byte stream
-  // The first time byte waits for the TX time and may use it in the cycle it
-  // arrives, before it is latched.
+  // The time field waits until the cycle after the TX time capture.
   always_comb begin
     sending = (phase_q != TX_IDLE) && (phase_q != TX_REJECT);
-    txins_radio_valid = sending &&
-        !((phase_q == TX_TIME) && !time_have_q && !stamp_txins_event.time_valid);
+    txins_radio_valid = sending && !((phase_q == TX_TIME) && !time_have_q);
     byte_take = txins_radio_valid && radio_txins_ready && !stamp_txins_event.abort;
   end
 
@@ -99,11 +100,16 @@ module cty_txins
 
   // Add the hop compensation, LSB first
   always_comb begin
-    time_byte = time_have_q ? time_q[BYTE_W*count_q[2:0]+:BYTE_W] :
-        stamp_txins_event.time_field[BYTE_W-1:0];
+    time_byte = time_q[BYTE_W*count_q[2:0]+:BYTE_W];
+    ids_byte = fields_q[BYTE_W*count_q[2:0]+:BYTE_W];
+    corr_byte = fields_q[IDS_W+BYTE_W*count_q[1:0]+:BYTE_W];
     compensation = CORR_W'({regs_txins_cfg.hop_comp, COMP_SHIFT'(0)});
     arithmetic = (phase_q == TX_TIME) || (phase_q == TX_CORR);
-    operand = (phase_q == TX_TIME) ? time_byte : fields_q[BYTE_W-1:0];
+    case (phase_q)
+      TX_TIME: operand = time_byte;
+      TX_CORR: operand = corr_byte;
+      default: operand = ids_byte;
+    endcase
     addend = '0;
     if (arithmetic && (count_q < TMPL_IDX_W'(CORR_BYTES)))
       addend = compensation[BYTE_W*count_q[1:0]+:BYTE_W];
@@ -118,7 +124,7 @@ module cty_txins
       data = (count_q == TMPL_IDX_W'(MAC_SEQ_OFFSET)) ?
           fields_q[PAY_SEQ_OFFSET*BYTE_W+:BYTE_W] : regs_txins_template.bytes[count_q];
       TX_IDS, TX_TIME, TX_CORR: data = sum[BYTE_W-1:0];
-      TX_FCS: data = count_q[0] ? crc_q[CRC_W-1:BYTE_W] : crc_q[BYTE_W-1:0];
+      TX_FCS: data = crc_q[BYTE_W-1:0];
       default: data = '0;
     endcase
     txins_radio_data = data;
@@ -177,8 +183,6 @@ module cty_txins
       fields_q <= {
         flood_txins_req.corr, flood_txins_req.hop, flood_txins_req.seq, flood_txins_req.root
       };
-    end else if (byte_take && ((phase_q == TX_IDS) || (phase_q == TX_CORR))) begin
-      fields_q <= fields_q >> BYTE_W;
     end
   end
 
@@ -203,10 +207,11 @@ module cty_txins
   end
 
   // Run the FCS over the bytes as sent
+  // The FCS bytes run through it as well, which shifts the high byte down.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) crc_q <= '0;
     else if (request_take) crc_q <= '0;
-    else if (byte_take && (phase_q != TX_PHR) && (phase_q != TX_FCS)) crc_q <= crc_next;
+    else if (byte_take && (phase_q != TX_PHR)) crc_q <= crc_next;
   end
 
   assign txins_flood_req_ready = ready_q;

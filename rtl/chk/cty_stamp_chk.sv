@@ -11,6 +11,7 @@ module cty_stamp_chk
     input logic                     abort_take,
     input logic                     verdict_take,
     input logic                     txins_done,
+    input logic                     tx_deferred,
     input logic   [QUEUE_DEPTH-1:0] pending_mask,
     input logic   [QUEUE_DEPTH-1:0] pending_tx_mask,
     input logic   [QUEUE_DEPTH-1:0] verdict_hit,
@@ -95,10 +96,18 @@ module cty_stamp_chk
         pending_mask[i] && !released[i] |=>
         pending_mask[i] && $stable(
         tags[i]
-    ) && $stable(
+    ));
+
+    a_rx_stamp_kept :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        pending_mask[i] && !pending_tx_mask[i] && !released[i] |=> $stable(
         stamps[i]
     ));
   end
+
+  // Write a waiting TX stamp before its entry can become the head
+  a_tx_written_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(tx_deferred && txins_done));
 
 endmodule
 
@@ -111,6 +120,7 @@ bind cty_stamp cty_stamp_chk u_cty_stamp_chk (
     .abort_take       (abort_take),
     .verdict_take     (verdict_take),
     .txins_done       (txins_stamp_state.done),
+    .tx_deferred      (tx_deferred_q),
     .pending_mask     (pending_mask),
     .pending_tx_mask  (pending_tx_mask),
     .verdict_hit      (verdict_hit),
