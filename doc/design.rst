@@ -140,6 +140,11 @@ replaced the relay that waited for it.
 TX frame
 ~~~~~~~~
 
+cty_stamp offers the TX time in the capture cycle and cty_txins latches it
+there, so the time bytes can go out from the next cycle. RX and TX stamps
+share one adder. An RX SFD in the capture cycle delays the TX stamp write by
+a cycle, with the tick corrected.
+
 cty_txins takes a request only when idle and raises its valid in the next
 cycle, so the frame is committed from the request handshake. tx_state_t
 ``active`` is high from the handshake until the frame ends, ``done`` is a
