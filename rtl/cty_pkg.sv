@@ -302,4 +302,16 @@ package cty_pkg;
     logic radio_error;
   } stamp_events_t;
 
+  // Add with a ripple carry, the smallest adder, where it fits the cycle.
+  // Callers pass narrower operands zero-extended and keep the low bits.
+  function automatic logic [AIR_TIME_W-1:0] ripple_add(logic [AIR_TIME_W-1:0] a,
+                                                       logic [AIR_TIME_W-1:0] b, logic carry_in);
+    logic carry;
+    carry = carry_in;
+    for (int i = 0; i < AIR_TIME_W; i++) begin
+      ripple_add[i] = a[i] ^ b[i] ^ carry;
+      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+    end
+  endfunction
+
 endpackage

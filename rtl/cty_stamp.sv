@@ -123,17 +123,6 @@ module cty_stamp
     return oldest;
   endfunction
 
-  // Add with a ripple carry, which is the smallest adder and fits the cycle
-  function automatic logic [AIR_TIME_W-1:0] ripple_add(logic [AIR_TIME_W-1:0] a,
-                                                       logic [AIR_TIME_W-1:0] b, logic carry_in);
-    logic carry;
-    carry = carry_in;
-    for (int i = 0; i < AIR_TIME_W; i++) begin
-      ripple_add[i] = a[i] ^ b[i] ^ carry;
-      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
-    end
-  endfunction
-
   // Pick the lowest entry of a mask
   function automatic entry_mask_t lowest_of(entry_mask_t mask);
     return mask & (~mask + 1'b1);

@@ -122,19 +122,9 @@ module cty_timebase
   timebase_events_t                                      events_q;
   fit_event_t                                            flood_fit_q;
 
-  // Add with a ripple carry, which is the smallest adder and fits the cycle
-  function automatic local_t ripple_add(local_t a, local_t b, logic carry_in);
-    logic carry;
-    carry = carry_in;
-    for (int i = 0; i < LOCAL_W; i++) begin
-      ripple_add[i] = a[i] ^ b[i] ^ carry;
-      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
-    end
-  endfunction
-
   // Advance or preset the local counter
   always_comb begin
-    local_d = ripple_add(local_q, '0, 1'b1);
+    local_d = local_t'(ripple_add(AIR_TIME_W'(local_q), '0, 1'b1));
     if (regs_timebase_cmd.preset && !regs_timebase_enable) begin
       local_d = regs_timebase_cmd.preset_value;
     end
@@ -318,7 +308,7 @@ module cty_timebase
     end
   end
 
-  assign tick_plus_two = ripple_add(base.tick, LOCAL_W'(2), 1'b0);
+  assign tick_plus_two = local_t'(ripple_add(AIR_TIME_W'(base.tick), AIR_TIME_W'(2), 1'b0));
 
   // Advance the integer part by 0, 1 or 2 from one incrementer on bits 47:1
   always_comb begin

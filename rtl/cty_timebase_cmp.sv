@@ -31,18 +31,8 @@ module cty_timebase_cmp
   logic                      armed_q;
   logic                      armed_d;
 
-  // Add with a ripple carry, which is the smallest adder and fits the cycle
-  function automatic local_t ripple_add(local_t a, local_t b, logic carry_in);
-    logic carry;
-    carry = carry_in;
-    for (int i = 0; i < LOCAL_W; i++) begin
-      ripple_add[i] = a[i] ^ b[i] ^ carry;
-      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
-    end
-  endfunction
-
   // Fire once NT + 1/2 has reached the value
-  assign distance = ripple_add(nt_nearest, ~value_q, 1'b1);
+  assign distance = local_t'(ripple_add(AIR_TIME_W'(nt_nearest), AIR_TIME_W'(~value_q), 1'b1));
   assign fire = armed_q && !distance[LOCAL_W-1];
 
   // Reload by the period; the adder passes the value through when idle.
