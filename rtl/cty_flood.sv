@@ -42,7 +42,6 @@ module cty_flood
   localparam int unsigned LFSR_W = 16;
   localparam int unsigned SLOT_W = LFSR_W;
   localparam int unsigned ACCEPT_W = 4;
-  localparam int unsigned STALE_W = TIMER_W + 1;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
 
   // State registers
@@ -53,6 +52,7 @@ module cty_flood
   logic          [     NODE_ID_W-1:0] root_id_d;
   logic          [         SEQ_W-1:0] seq_q;
   logic          [         SEQ_W-1:0] seq_d;
+  logic          [         SEQ_W-1:0] sent_seq_q;
   logic          [     NODE_ID_W-1:0] parent_q;
   logic          [     NODE_ID_W-1:0] parent_d;
   logic          [         HOP_W-1:0] parent_hop_q;
@@ -65,6 +65,11 @@ module cty_flood
   logic          [       TIMER_W-1:0] timer_q;
   logic          [       TIMER_W-1:0] timer_d;
   logic          [        LFSR_W-1:0] lfsr_q;
+
+  // Last committed relay
+  logic                               relay_known_q;
+  logic          [     NODE_ID_W-1:0] relay_root_q;
+  logic          [         SEQ_W-1:0] relay_seq_q;
 
   // Point register
   logic                               point_valid_q;
@@ -95,14 +100,14 @@ module cty_flood
 
   // Timer thresholds
   logic [TIMER_W-1:0] timer_limit;
-  logic [STALE_W-1:0] stale_limit;
   logic               timer_due;
   logic               parent_stale;
 
   assign timer_limit = (role_q == ROLE_ROOT) ? regs_flood_cfg.sync_period : regs_flood_cfg.root_timeout;
-  assign stale_limit = {1'b0, regs_flood_cfg.sync_period} + {2'b0, regs_flood_cfg.sync_period[TIMER_W-1:1]};
   assign timer_due = timer_q >= timer_limit;
-  assign parent_stale = {1'b0, timer_q} >= stale_limit;
+  // Halve the timer rather than double the period, so that no adder is needed
+  // and a period above 2^31 ticks never makes the parent stale.
+  assign parent_stale = {1'b0, timer_q[TIMER_W-1:1]} >= regs_flood_cfg.sync_period;
 
   // Compare the received sync
   // A sync that meets an offered request that is not taken is ignored, because
@@ -121,6 +126,7 @@ module cty_flood
   logic                     hop_not_worse;
   logic                     hop_better;
   logic         [  HOP_W:0] relay_hop;
+  logic                     relay_repeat;
   logic                     relay_allowed;
 
   assign sync_fields = stamp_flood_sync.fields;
@@ -137,7 +143,9 @@ module cty_flood
   assign hop_better = sync_fields.hop < parent_hop_q;
   // A taken sync has its hop below the limit, so equality ends the relay
   assign relay_hop = {1'b0, sync_fields.hop} + 1'b1;
-  assign relay_allowed = relay_hop != {1'b0, regs_flood_cfg.hop_limit};
+  assign relay_repeat = relay_known_q && (sync_fields.root == relay_root_q)
+      && (sync_fields.seq == relay_seq_q);
+  assign relay_allowed = (relay_hop != {1'b0, regs_flood_cfg.hop_limit}) && !relay_repeat;
 
   // Classify the received sync
   logic sync_adopt;
@@ -200,6 +208,8 @@ module cty_flood
 
   // Role changes
   logic             promote_ready;
+  logic [SEQ_W-1:0] sent_diff;
+  logic [SEQ_W-1:0] seq_base;
   logic [SEQ_W-1:0] seq_next;
   logic             epoch_step;
   logic             timer_restart;
@@ -208,7 +218,11 @@ module cty_flood
 
   assign promote_ready = regs_flood_cfg.root_eligible && timebase_flood_state.in_sync
       && (regs_flood_cfg.node_id < root_id_q) && accepted_q[ACCEPT_W-1];
-  assign seq_next = ((role_q == ROLE_UNSYNCED) ? '0 : seq_q) + 1'b1;
+
+  // Continue from the newer of the accepted and the own root sequence
+  assign sent_diff = sent_seq_q - seq_q;
+  assign seq_base = ((sent_diff != '0) && !sent_diff[SEQ_W-1]) ? sent_seq_q : seq_q;
+  assign seq_next = seq_base + 1'b1;
 
   always_comb begin
     role_d        = role_q;
@@ -300,6 +314,7 @@ module cty_flood
   logic              slot_write;
   logic              slot_drop;
   logic              fit_applied;
+  logic              fit_unsynced;
   logic              fit_dropped;
   logic              retry_allowed;
   logic              retry_start;
@@ -324,11 +339,14 @@ module cty_flood
   // Replace, cancel or retry the slot
   assign fit_applied = timebase_flood_fit.applied && (timebase_flood_fit.epoch == epoch_q)
       && (timebase_flood_fit.id == point_id_q);
+  // Drop a relay whose fit left the node out of sync, since nothing later
+  // would release it.
+  assign fit_unsynced = fit_applied && !timebase_flood_state.in_sync && slot_valid_q && !slot_fit_q;
   assign fit_dropped = regress_flood_fit.dropped && (regress_flood_fit.epoch == epoch_q)
       && (regress_flood_fit.id == point_id_q) && slot_valid_q && !slot_fit_q;
   assign relay_write = sync_take && relay_allowed;
   assign slot_write = relay_write || root_sync;
-  assign slot_drop = !slot_hold && (epoch_step || sync_take || fit_dropped);
+  assign slot_drop = !slot_hold && (epoch_step || sync_take || fit_dropped || fit_unsynced);
   assign retry_allowed = flight_q && txins_flood_state.aborted && retry_ok_q && !slot_write
       && !slot_drop && regs_flood_enable && enable_q;
   assign retry_start = retry_allowed && (retries_q < regs_flood_cfg.max_retries);
@@ -390,6 +408,7 @@ module cty_flood
       role_q       <= ROLE_UNSYNCED;
       root_id_q    <= '0;
       seq_q        <= '0;
+      sent_seq_q   <= '0;
       parent_q     <= '0;
       parent_hop_q <= '0;
       epoch_q      <= '0;
@@ -405,6 +424,7 @@ module cty_flood
       timer_q      <= timer_d;
       events_q     <= events_d;
       if (epoch_step) epoch_q <= epoch_q + 1'b1;
+      if (root_sync) sent_seq_q <= seq_next;
     end
   end
 
@@ -482,6 +502,23 @@ module cty_flood
       end
 
       if (draw_en) lfsr_q <= lfsr_draw;
+    end
+  end
+
+  // Remember the last committed relay across epochs
+  logic relay_commit;
+
+  assign relay_commit = request_taken && (role_q != ROLE_ROOT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relay_known_q <= 1'b0;
+      relay_root_q  <= '0;
+      relay_seq_q   <= '0;
+    end else if (relay_commit) begin
+      relay_known_q <= 1'b1;
+      relay_root_q  <= root_id_q;
+      relay_seq_q   <= seq_q;
     end
   end
 

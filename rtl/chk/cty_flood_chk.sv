@@ -15,8 +15,15 @@ module cty_flood_chk
     input logic                        txins_flood_req_ready,
     input tx_state_t                   txins_flood_state,
     input flood_status_t               flood_regs_status,
-    input sync_rx_t                    stamp_flood_sync
+    input sync_rx_t                    stamp_flood_sync,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Sequence and relay memory registers
+    input logic [    SEQ_W-1:0] seq_q,
+    input logic [    SEQ_W-1:0] sent_seq_q,
+    input logic                 relay_known_q,
+    input logic [NODE_ID_W-1:0] relay_root_q,
+    input logic [    SEQ_W-1:0] relay_seq_q
 );
 
   // Hold the properties off until reset has been sampled at two clock edges.
@@ -77,6 +84,57 @@ module cty_flood_chk
   assign repeat_done = completed_q && (completed_epoch_q == taken_epoch_q)
       && (completed_seq_q == taken_seq_q);
 
+  // Track whether the last frame ended in an abort, so a retry is known
+  logic retry_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_due_q <= 1'b0;
+    end else if (flood_txins_req_valid && txins_flood_req_ready) begin
+      retry_due_q <= 1'b0;
+    end else if (txins_flood_state.aborted) begin
+      retry_due_q <= 1'b1;
+    end else if (txins_flood_state.done || txins_flood_state.rejected) begin
+      retry_due_q <= 1'b0;
+    end
+  end
+
+  // Compare a relay request with the remembered one
+  logic relay_take;
+  logic relay_remembered;
+
+  assign relay_take = flood_txins_req_valid && txins_flood_req_ready && !flood_timebase_root;
+  assign relay_remembered = relay_known_q && (flood_txins_req.root == relay_root_q)
+      && (flood_txins_req.seq == relay_seq_q);
+
+  // Keep both sequence registers from the cycle before a role change
+  logic             root_before_q;
+  logic [SEQ_W-1:0] seq_before_q;
+  logic [SEQ_W-1:0] sent_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_before_q <= 1'b0;
+      seq_before_q  <= '0;
+      sent_before_q <= '0;
+    end else begin
+      root_before_q <= flood_timebase_root;
+      seq_before_q  <= seq_q;
+      sent_before_q <= sent_seq_q;
+    end
+  end
+
+  // Serial distance of a new root sequence from both registers
+  logic             root_entered;
+  logic [SEQ_W-1:0] accepted_gap;
+  logic [SEQ_W-1:0] sent_gap;
+  logic [SEQ_W-1:0] register_gap;
+
+  assign root_entered = flood_timebase_root && !root_before_q;
+  assign accepted_gap = seq_q - seq_before_q;
+  assign sent_gap = seq_q - sent_before_q;
+  assign register_gap = seq_before_q - sent_before_q;
+
   // TX request handshake
   a_req_stable :
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
@@ -92,6 +150,18 @@ module cty_flood_chk
   a_one_completion :
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     txins_flood_state.done && taken_q |-> !repeat_done);
+
+  // A remembered relay is committed again only as a retry
+  a_one_relay_commit :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    relay_take && relay_remembered |-> retry_due_q);
+
+  // A new root continues after both sequence registers. Registers exactly half
+  // the sequence space apart have no newer one, so that case is left out.
+  a_root_seq_newer :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    root_entered && (register_gap != SEQ_W'(1 << (SEQ_W - 1)))
+    |-> (accepted_gap != '0) && !accepted_gap[SEQ_W-1] && (sent_gap != '0) && !sent_gap[SEQ_W-1]);
 
   // Points carry the current epoch
   a_point_epoch :
@@ -140,5 +210,10 @@ bind cty_flood cty_flood_chk u_flood_chk (
     .txins_flood_req_ready(txins_flood_req_ready),
     .txins_flood_state    (txins_flood_state),
     .flood_regs_status    (flood_regs_status),
-    .stamp_flood_sync     (stamp_flood_sync)
+    .stamp_flood_sync     (stamp_flood_sync),
+    .seq_q                (seq_q),
+    .sent_seq_q           (sent_seq_q),
+    .relay_known_q        (relay_known_q),
+    .relay_root_q         (relay_root_q),
+    .relay_seq_q          (relay_seq_q)
 );
