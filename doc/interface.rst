@@ -372,8 +372,11 @@ In the cycle in which the local counter reads A, the rate is loaded and the
 phase error e = target − NT is taken, with NT the network time of that
 cycle.
 
-* Unlocked, the fit steps network time: the network time of the edge with
-  local time A becomes the target. Lock is set when n is at least 2. A fit
+* Unlocked, the fit steps network time onto the line through the target.
+  The apply cycle itself still shows the old value, and the next cycle
+  (local time A + 1) shows the target + 1 + the new rate, exactly as if
+  the edge with local time A had carried the target. Lock is set when n is
+  at least 2. A fit
   with n = 1 steps but leaves the node unlocked, because its rate is not yet
   known. Every step raises TIME_STEP and disarms both compare channels.
 * Locked, e is slewed. For 2\ :sup:`SLEW_SHIFT` ticks the slew term
@@ -853,8 +856,12 @@ Interrupts
 ~~~~~~~~~~
 
 ``tsu_host_irq`` is high while any bit is set in both IRQ_STATUS and
-IRQ_ENABLE. An event sets its bit in the cycle after it occurs. A
-write-one-to-clear in the cycle in which the bit is set again leaves it set.
+IRQ_ENABLE. Each unit reports its events from a register, and the status
+bit is set in the cycle after the report. For the timebase events (LOCK,
+PHASE_ALARM, TIME_STEP, CMP0, CMP1) the bit is therefore set two cycles
+after the apply or fire cycle, and the step is visible in NT_LO one cycle
+before its interrupt. A write-one-to-clear in the cycle in which the bit is
+set again leaves it set.
 
 .. list-table::
    :header-rows: 1
