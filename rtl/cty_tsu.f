@@ -1,4 +1,5 @@
 rtl/cty_pkg.sv
+rtl/cty_regress_pkg.sv
 rtl/cty_sync_rst.sv
 rtl/cty_rf.sv
 rtl/cty_timebase_cmp.sv
@@ -10,6 +11,8 @@ rtl/cty_txins.sv
 rtl/cty_flood.sv
 rtl/cty_regress_mul.sv
 rtl/cty_regress_div.sv
+rtl/cty_regress_seq.sv
+rtl/cty_regress_alu.sv
 rtl/cty_regress.sv
 rtl/cty_regs.sv
 rtl/cty_tsu.sv

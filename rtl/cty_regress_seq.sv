@@ -1,0 +1,638 @@
+// Clarity-TSU regression sequencer
+
+module cty_regress_seq
+  import cty_pkg::*;
+  import cty_regress_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Table events and state
+    input logic cancel,
+    input logic point_write,
+    input logic included,
+    input logic suspect,
+    input logic outlier,
+    input logic outlier_newest,
+
+    // Datapath flags
+    input logic sum_negative,
+    input logic dx_wide,
+    input logic dy_wide,
+    input logic dividend_wide,
+    input logic rate_fits,
+    input logic residual_worse,
+    input logic sign_n,
+    input logic sign_a,
+
+    output alu_ctrl_t                ctrl,
+    output logic      [  SLOT_W-1:0] slot,
+    output logic      [POINTS_W-1:0] points,
+
+    // Table updates
+    output logic entry_drop,
+    output logic suspect_drop,
+    output logic worst_drop,
+    output logic pair_keep,
+    output logic suspect_hold,
+
+    // Outcome
+    output logic deliver,
+    output logic drop
+);
+
+  state_e                state_q;
+  state_e                state_d;
+  state_e                state_base;
+  logic   [ COUNT_W-1:0] count_q;
+  logic                  count_clear;
+  logic                  count_hold;
+  logic   [  SLOT_W-1:0] slot_q;
+  logic                  slot_clear;
+  logic                  slot_inc;
+  logic                  slot_inc_base;
+  logic   [POINTS_W-1:0] points_q;
+  logic                  points_clear;
+  logic                  points_inc;
+  logic                  refit_q;
+  logic                  refit_d;
+
+  // Range checks on the adder result
+  logic                  check_dx;
+  logic                  check_age;
+  logic                  check_dy;
+  logic                  check_divisor;
+  logic                  check_rate;
+
+  // Multiply step
+  logic                  step_neg;
+  logic                  step_signed;
+  logic                  step_last;
+
+  // Steps and controls
+  always_comb begin
+    state_base    = state_q;
+    count_clear   = 1'b1;
+    count_hold    = 1'b0;
+    slot_clear    = 1'b0;
+    slot_inc_base = 1'b0;
+    points_clear  = 1'b0;
+    points_inc    = 1'b0;
+    refit_d       = refit_q;
+    check_dx      = 1'b0;
+    check_age     = 1'b0;
+    check_dy      = 1'b0;
+    check_divisor = 1'b0;
+    check_rate    = 1'b0;
+    suspect_drop  = 1'b0;
+    worst_drop    = 1'b0;
+    pair_keep     = 1'b0;
+    suspect_hold  = 1'b0;
+    step_neg      = 1'b0;
+    step_signed   = 1'b0;
+    step_last     = 1'b0;
+    ctrl          = '0;
+
+    if (cancel) begin
+      // Restart on a written point. The adder forms its table offset in the same cycle.
+      if (point_write) begin
+        refit_d = 1'b0;
+        ctrl.p_sel = P_POINT_T;
+        ctrl.q_sel = Q_POINT_X;
+        ctrl.add_sub = 1'b1;
+        state_base = START;
+      end else begin
+        state_base = IDLE;
+      end
+    end else begin
+      case (state_q)
+        IDLE: ;
+
+        START: begin
+          ctrl.x_clear  = 1'b1;
+          ctrl.y_clear  = 1'b1;
+          ctrl.s1_clear = 1'b1;
+          ctrl.sy_clear = 1'b1;
+          points_clear  = 1'b1;
+          slot_clear    = 1'b1;
+          state_base    = SUM_DX;
+        end
+
+        // Check one point and add it to the sums
+        SUM_DX: begin
+          ctrl.p_sel         = P_ENTRY_X;
+          ctrl.q_sel         = Q_REF_XMOD;
+          ctrl.add_sub       = 1'b1;
+          ctrl.mp_load_delta = 1'b1;
+          if (!included) begin
+            slot_inc_base = 1'b1;
+            state_base = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
+          end else begin
+            check_dx   = 1'b1;
+            state_base = SUM_AGE;
+          end
+        end
+
+        SUM_AGE: begin
+          ctrl.p_sel = P_MP;
+          ctrl.q_sel = Q_AGE;
+          check_age  = 1'b1;
+          state_base = SUM_DY;
+        end
+
+        SUM_DY: begin
+          ctrl.p_sel          = P_ENTRY_O;
+          ctrl.q_sel          = Q_REF_O;
+          ctrl.add_sub        = 1'b1;
+          ctrl.mc_load_offset = 1'b1;
+          check_dy            = 1'b1;
+          state_base          = SUM_ADD_Y;
+        end
+
+        SUM_ADD_Y: begin
+          ctrl.p_sel   = P_SY;
+          ctrl.q_sel   = Q_MC;
+          ctrl.sy_load = 1'b1;
+          points_inc   = 1'b1;
+          state_base   = SUM_ADD_X;
+        end
+
+        SUM_ADD_X: begin
+          ctrl.p_sel   = P_MP;
+          ctrl.q_sel   = Q_S1;
+          ctrl.s1_load = 1'b1;
+          state_base   = SUM_MUL_XY;
+        end
+
+        SUM_MUL_XY: begin
+          ctrl.step_y = 1'b1;
+          step_signed = 1'b1;
+          step_last   = count_q == COUNT_W'(DX_W - 1);
+          if (step_last) state_base = SUM_RELOAD;
+        end
+
+        SUM_RELOAD: begin
+          ctrl.p_sel         = P_ENTRY_X;
+          ctrl.q_sel         = Q_REF_XMOD;
+          ctrl.add_sub       = 1'b1;
+          ctrl.mc_load_delta = 1'b1;
+          ctrl.mp_load_delta = 1'b1;
+          state_base         = SUM_MUL_XX;
+        end
+
+        SUM_MUL_XX: begin
+          ctrl.step_x = 1'b1;
+          step_signed = 1'b1;
+          step_last   = count_q == COUNT_W'(DX_W - 1);
+          if (step_last) begin
+            slot_inc_base = 1'b1;
+            state_base = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
+          end
+        end
+
+        // A suspect that cannot be judged against four points is let go
+        SUM_DONE: begin
+          suspect_drop = !refit_q && suspect && (points_q < POINTS_W'(4));
+          if (points_q == '0) state_base = DROP;
+          else if (points_q == POINTS_W'(1)) state_base = RATE_KEEP;
+          else state_base = SXX_COPY;
+        end
+
+        // Form n*Sxx - S1^2 in x
+        SXX_COPY: begin
+          ctrl.p_sel         = P_X;
+          ctrl.mc_load_full  = 1'b1;
+          ctrl.mp_load_const = 1'b1;
+          ctrl.mp_const      = MP_W'(points_q - 1'b1);
+          state_base         = SXX_MUL;
+        end
+
+        SXX_MUL: begin
+          ctrl.step_x = 1'b1;
+          step_last   = count_q == COUNT_W'(COUNT_STEPS - 1);
+          if (step_last) state_base = S1_LOAD;
+        end
+
+        S1_LOAD: begin
+          ctrl.q_sel        = Q_S1;
+          ctrl.mc_load_full = 1'b1;
+          ctrl.mp_load_full = 1'b1;
+          state_base        = S1_MUL;
+        end
+
+        S1_MUL: begin
+          ctrl.step_x = 1'b1;
+          step_signed = 1'b1;
+          step_neg    = 1'b1;
+          step_last   = count_q == COUNT_W'(S1_W - 1);
+          if (step_last) state_base = SXY_COPY;
+        end
+
+        // Form n*Sxy - S1*Sy in y
+        SXY_COPY: begin
+          ctrl.p_sel         = P_Y;
+          ctrl.mc_load_full  = 1'b1;
+          ctrl.mp_load_const = 1'b1;
+          ctrl.mp_const      = MP_W'(points_q - 1'b1);
+          state_base         = SXY_MUL;
+        end
+
+        SXY_MUL: begin
+          ctrl.step_y = 1'b1;
+          step_last   = count_q == COUNT_W'(COUNT_STEPS - 1);
+          if (step_last) state_base = SY_LOAD;
+        end
+
+        SY_LOAD: begin
+          ctrl.p_sel        = P_SY;
+          ctrl.mc_load_full = 1'b1;
+          state_base        = SY_LOAD_S1;
+        end
+
+        SY_LOAD_S1: begin
+          ctrl.q_sel        = Q_S1;
+          ctrl.mp_load_full = 1'b1;
+          state_base        = SY_MUL;
+        end
+
+        SY_MUL: begin
+          ctrl.step_y = 1'b1;
+          step_signed = 1'b1;
+          step_neg    = 1'b1;
+          step_last   = count_q == COUNT_W'(S1_W - 1);
+          if (step_last) state_base = DIV_COPY;
+        end
+
+        // Divide |N| * 2^35 by D for the rate and one rounding bit
+        DIV_COPY: begin
+          ctrl.p_sel        = P_Y;
+          ctrl.mc_load_full = 1'b1;
+          ctrl.sign_n_load  = 1'b1;
+          ctrl.y_clear      = 1'b1;
+          state_base        = DIV_ABS;
+        end
+
+        DIV_ABS: begin
+          ctrl.p_sel   = P_Y;
+          ctrl.q_sel   = Q_MC;
+          ctrl.add_sub = sign_n;
+          ctrl.y_load  = 1'b1;
+          state_base   = DIV_LOAD;
+        end
+
+        DIV_LOAD: begin
+          ctrl.p_sel         = P_X;
+          ctrl.mc_load_full  = 1'b1;
+          ctrl.mp_load_const = 1'b1;
+          if (dividend_wide) state_base = DROP;
+          else state_base = DIV_PRESHIFT;
+        end
+
+        DIV_PRESHIFT: begin
+          ctrl.y_shift = 1'b1;
+          count_clear  = count_q == COUNT_W'(DIVIDEND_SHIFT - 1);
+          if (count_clear) state_base = DIV_CHECK;
+        end
+
+        DIV_CHECK: begin
+          ctrl.p_sel      = P_Y;
+          ctrl.q_sel      = Q_MC;
+          ctrl.add_sub    = 1'b1;
+          ctrl.p_top_zero = 1'b1;
+          ctrl.q_top_zero = 1'b1;
+          check_divisor   = 1'b1;
+          state_base      = DIV_SHIFT;
+        end
+
+        DIV_SHIFT: begin
+          count_clear   = 1'b0;
+          count_hold    = 1'b1;
+          ctrl.top_load = 1'b1;
+          ctrl.y_shift  = 1'b1;
+          state_base    = DIV_SUB;
+        end
+
+        DIV_SUB: begin
+          ctrl.p_sel       = P_Y;
+          ctrl.q_sel       = Q_MC;
+          ctrl.add_sub     = 1'b1;
+          ctrl.p_top_div   = 1'b1;
+          ctrl.q_top_zero  = 1'b1;
+          ctrl.y_commit    = 1'b1;
+          ctrl.mp_quotient = 1'b1;
+          count_clear      = count_q == COUNT_W'(QUOTIENT_W - 1);
+          state_base       = count_clear ? DIV_ROUND : DIV_SHIFT;
+        end
+
+        DIV_ROUND: begin
+          ctrl.p_sel      = P_MP;
+          ctrl.add_round  = 1'b1;
+          ctrl.rate_round = 1'b1;
+          check_rate      = 1'b1;
+          state_base      = DIV_SIGN;
+        end
+
+        DIV_SIGN: begin
+          ctrl.q_sel     = Q_RATE;
+          ctrl.add_sub   = sign_n;
+          ctrl.rate_sign = 1'b1;
+          state_base     = INT_LOAD;
+        end
+
+        RATE_KEEP: begin
+          ctrl.rate_keep = 1'b1;
+          state_base = INT_LOAD;
+        end
+
+        // Intercept a = (Sy * 2^34 - b * S1) / n, kept as |a| in 2^-24 tick
+        INT_LOAD: begin
+          ctrl.p_sel         = P_SY;
+          ctrl.mc_load_full  = 1'b1;
+          ctrl.mp_load_const = 1'b1;
+          ctrl.mp_const      = SY_SCALE;
+          ctrl.y_clear       = 1'b1;
+          state_base         = INT_MUL_SY;
+        end
+
+        INT_MUL_SY: begin
+          ctrl.step_y = 1'b1;
+          step_last   = count_q == COUNT_W'(RESIDUAL_LSB);
+          if (step_last) state_base = INT_LOAD_RATE;
+        end
+
+        INT_LOAD_RATE: begin
+          ctrl.q_sel        = Q_RATE;
+          ctrl.mp_load_full = 1'b1;
+          state_base        = INT_LOAD_S1;
+        end
+
+        INT_LOAD_S1: begin
+          ctrl.q_sel        = Q_S1;
+          ctrl.mc_load_full = 1'b1;
+          state_base        = INT_MUL;
+        end
+
+        INT_MUL: begin
+          ctrl.step_y = 1'b1;
+          step_signed = 1'b1;
+          step_neg    = 1'b1;
+          step_last   = count_q == COUNT_W'(RATE_W - 1);
+          if (step_last) state_base = INT_COPY;
+        end
+
+        INT_COPY: begin
+          ctrl.p_sel        = P_Y;
+          ctrl.mc_load_full = 1'b1;
+          ctrl.sign_a_load  = 1'b1;
+          ctrl.y_clear      = 1'b1;
+          state_base        = INT_ABS;
+        end
+
+        INT_ABS: begin
+          ctrl.p_sel         = P_Y;
+          ctrl.q_sel         = Q_MC;
+          ctrl.add_sub       = sign_a;
+          ctrl.y_load_masked = 1'b1;
+          ctrl.divide_clear  = 1'b1;
+          state_base         = INT_DIV;
+        end
+
+        INT_DIV: begin
+          ctrl.y_divide = 1'b1;
+          count_clear   = count_q == COUNT_W'(DIVIDE_STEPS - 1);
+          if (count_clear) begin
+            if (!refit_q && (points_q >= POINTS_W'(4))) begin
+              slot_clear       = 1'b1;
+              ctrl.worst_clear = 1'b1;
+              state_base       = RES_COPY;
+            end else begin
+              state_base = TGT_APPLY;
+            end
+          end
+        end
+
+        // Residual r = dy * 2^34 - a * 2^16 - b * dx in 2^-40 tick
+        RES_COPY: begin
+          ctrl.p_sel        = P_Y;
+          ctrl.mc_load_full = 1'b1;
+          ctrl.x_clear      = 1'b1;
+          if (!included) begin
+            slot_inc_base = 1'b1;
+            state_base = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? RES_DECIDE : RES_COPY;
+          end else begin
+            state_base = RES_OFFSET;
+          end
+        end
+
+        RES_OFFSET: begin
+          ctrl.p_sel   = P_X;
+          ctrl.q_sel   = Q_MC;
+          ctrl.add_sub = !sign_a;
+          ctrl.x_load  = 1'b1;
+          state_base   = RES_DY;
+        end
+
+        RES_DY: begin
+          ctrl.p_sel          = P_ENTRY_O;
+          ctrl.q_sel          = Q_REF_O;
+          ctrl.add_sub        = 1'b1;
+          ctrl.mc_load_offset = 1'b1;
+          ctrl.mp_load_const  = 1'b1;
+          ctrl.mp_const       = OFFSET_SCALE;
+          state_base          = RES_MUL_DY;
+        end
+
+        RES_MUL_DY: begin
+          ctrl.step_x = 1'b1;
+          step_last   = count_q == COUNT_W'(OFFSET_STEPS - 1);
+          if (step_last) state_base = RES_COPY_X;
+        end
+
+        RES_COPY_X: begin
+          ctrl.p_sel         = P_X;
+          ctrl.mc_load_full  = 1'b1;
+          ctrl.x_clear       = 1'b1;
+          ctrl.mp_load_const = 1'b1;
+          ctrl.mp_const      = RESIDUAL_SCALE;
+          state_base         = RES_SCALE;
+        end
+
+        RES_SCALE: begin
+          ctrl.step_x = 1'b1;
+          step_last   = count_q == COUNT_W'(SCALE_STEPS - 1);
+          if (step_last) state_base = RES_LOAD_RATE;
+        end
+
+        RES_LOAD_RATE: begin
+          ctrl.q_sel        = Q_RATE;
+          ctrl.mp_load_full = 1'b1;
+          state_base        = RES_DX;
+        end
+
+        RES_DX: begin
+          ctrl.p_sel         = P_ENTRY_X;
+          ctrl.q_sel         = Q_REF_XMOD;
+          ctrl.add_sub       = 1'b1;
+          ctrl.mc_load_delta = 1'b1;
+          state_base         = RES_MUL_DX;
+        end
+
+        RES_MUL_DX: begin
+          ctrl.step_x = 1'b1;
+          step_signed = 1'b1;
+          step_neg    = 1'b1;
+          step_last   = count_q == COUNT_W'(RATE_W - 1);
+          if (step_last) state_base = RES_EVAL;
+        end
+
+        RES_EVAL: begin
+          ctrl.worst_update = residual_worse;
+          slot_inc_base     = 1'b1;
+          state_base        = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? RES_DECIDE : RES_COPY;
+        end
+
+        // Reject the worst point once, holding the newest aside as a suspect
+        RES_DECIDE: begin
+          state_base = TGT_APPLY;
+          if (suspect && outlier && outlier_newest) begin
+            pair_keep = 1'b1;
+            refit_d = 1'b1;
+            state_base = START;
+          end else begin
+            suspect_drop = suspect;
+            if (outlier) begin
+              suspect_hold = outlier_newest;
+              worst_drop = !outlier_newest;
+              refit_d = 1'b1;
+              state_base = START;
+            end
+          end
+        end
+
+        // Target = A + o_new + a + b * (A - x_new) in 2^-24 tick
+        TGT_APPLY: begin
+          ctrl.p_sel      = P_APPLY;
+          ctrl.q_sel      = Q_DELAY;
+          ctrl.apply_load = 1'b1;
+          state_base      = TGT_LOAD_RATE;
+        end
+
+        TGT_LOAD_RATE: begin
+          ctrl.q_sel        = Q_RATE;
+          ctrl.mp_load_full = 1'b1;
+          state_base        = TGT_DELTA;
+        end
+
+        TGT_DELTA: begin
+          ctrl.p_sel        = P_APPLY;
+          ctrl.q_sel        = Q_REF_X;
+          ctrl.add_sub      = 1'b1;
+          ctrl.mc_load_full = 1'b1;
+          ctrl.x_clear      = 1'b1;
+          state_base        = TGT_MUL;
+        end
+
+        TGT_MUL: begin
+          ctrl.step_right = 1'b1;
+          step_signed = 1'b1;
+          step_last = count_q == COUNT_W'(RATE_STEPS - 1);
+          if (step_last) state_base = TGT_ADD_DELTA;
+        end
+
+        TGT_ADD_DELTA: begin
+          ctrl.p_sel  = P_X;
+          ctrl.q_sel  = Q_MC;
+          ctrl.x_load = 1'b1;
+          state_base  = TGT_ADD_TIME;
+        end
+
+        TGT_ADD_TIME: begin
+          ctrl.p_sel  = P_X;
+          ctrl.q_sel  = Q_REF_T;
+          ctrl.x_load = 1'b1;
+          state_base  = TGT_COPY_A;
+        end
+
+        TGT_COPY_A: begin
+          ctrl.p_sel        = P_Y;
+          ctrl.mc_load_full = 1'b1;
+          state_base        = TGT_ADD_A;
+        end
+
+        TGT_ADD_A: begin
+          ctrl.p_sel   = P_X;
+          ctrl.q_sel   = Q_MC;
+          ctrl.add_sub = sign_a;
+          ctrl.x_load  = 1'b1;
+          state_base   = DELIVER;
+        end
+
+        DELIVER: begin
+          ctrl.last_rate_load = points_q >= POINTS_W'(2);
+          state_base          = IDLE;
+        end
+
+        DROP: state_base = IDLE;
+
+        default: state_base = IDLE;
+      endcase
+
+      // Route a multiply step through the shared adder
+      if (ctrl.step_x || ctrl.step_y || ctrl.step_right) begin
+        ctrl.p_sel   = ctrl.step_y ? P_Y : P_X;
+        ctrl.q_sel   = Q_MC;
+        ctrl.add_sub = step_neg ^ (step_signed && step_last);
+        count_clear  = step_last;
+      end
+    end
+  end
+
+  // Apply the range checks. They sit apart from the step logic, which also
+  // drives the adder, to avoid a false combinational loop.
+  always_comb begin
+    state_d    = state_base;
+    slot_inc   = slot_inc_base;
+    entry_drop = 1'b0;
+    if ((check_dx && dx_wide) || (check_age && sum_negative) || (check_dy && dy_wide)) begin
+      entry_drop = 1'b1;
+      slot_inc   = 1'b1;
+      state_d    = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
+    end
+    if ((check_divisor && !sum_negative) || (check_rate && !rate_fits)) state_d = DROP;
+  end
+
+  // Control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= IDLE;
+      refit_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      refit_q <= refit_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count_q <= '0;
+    else if (count_clear) count_q <= '0;
+    else if (!count_hold) count_q <= count_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_q <= '0;
+    else if (slot_clear) slot_q <= '0;
+    else if (slot_inc) slot_q <= slot_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) points_q <= '0;
+    else if (points_clear) points_q <= '0;
+    else if (points_inc) points_q <= points_q + 1'b1;
+  end
+
+  assign slot    = slot_q;
+  assign points  = points_q;
+  assign deliver = state_q == DELIVER;
+  assign drop    = state_q == DROP;
+
+endmodule
