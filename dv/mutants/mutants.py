@@ -47,9 +47,9 @@ OPERATORS = [
     (" ^ ", " & "),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"\b(if|case|state|valid|ready|enable|armed|locked|pending|busy|active|"
-    r"done|abort|start|fire|pop|flush|restart|role)\w*", re.IGNORECASE)
+CONTROL = re.compile(
+    r"\bif\b|\bcase\b|==|!=|&&|\|\||\b\w*(state|valid|ready|enable|armed|locked|"
+    r"pending|active|done|abort|start|fire|pop|flush|restart|role|last|take)\w*\b")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localparam|"
                   r"parameter|typedef|assert|assume|cover|bind|`)")
 
@@ -64,7 +64,7 @@ def candidates():
     for unit in UNITS:
         for path in unit_files(unit):
             for number, text in enumerate(path.read_text().splitlines(), 1):
-                if SKIP.match(text) or "<=" not in text and "=" not in text \
+                if SKIP.match(text) or "rst_n" in text or "<=" not in text and "=" not in text \
                         and "if" not in text:
                     continue
                 code = text.split("//")[0]
@@ -72,7 +72,7 @@ def candidates():
                     if old == "<=" and re.search(r"\w\s*<=", code) and "if" not in code:
                         continue
                     if old in code:
-                        kind = "control" if CONTROL_WORDS.search(code) else "data"
+                        kind = "control" if CONTROL.search(code) else "data"
                         rows.append((unit, kind, path.relative_to(ROOT).as_posix(),
                                      number, code.strip(), old, new))
                         break
@@ -119,22 +119,31 @@ def default_test(unit):
 
 
 def draw():
+    """Add rows until the table holds TOTAL, half control, taking units in turn."""
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates() if (c[2], str(c[3])) not in taken]
-    need_control = TOTAL // 2 - sum(r["kind"] == "control" for r in rows)
-    need_data = TOTAL - TOTAL // 2 - sum(r["kind"] == "data" for r in rows)
+    need = {"control": TOTAL // 2 - sum(r["kind"] == "control" for r in rows),
+            "data": TOTAL - TOTAL // 2 - sum(r["kind"] == "data" for r in rows)}
+    pools = {}
+    for candidate in shuffled([c for c in candidates() if (c[2], str(c[3])) not in taken]):
+        pools.setdefault((candidate[0], candidate[1]), []).append(candidate)
     next_id = len(rows) + 1
-    for unit, kind, path, number, code, old, new in shuffled(pool):
-        if kind == "control" and need_control > 0:
-            need_control -= 1
-        elif kind == "data" and need_data > 0:
-            need_data -= 1
-        else:
-            continue
-        rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
-                     "line": number, "old": old, "new": new, "test": default_test(unit)})
-        next_id += 1
+    while any(need.values()):
+        added = False
+        for unit in UNITS:
+            for kind in ("control", "data"):
+                pool = pools.get((unit, kind))
+                if need[kind] <= 0 or not pool:
+                    continue
+                _, _, path, number, _, old, new = pool.pop(0)
+                rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind,
+                             "file": path, "line": number, "old": old, "new": new,
+                             "test": default_test(unit)})
+                need[kind] -= 1
+                next_id += 1
+                added = True
+        if not added:
+            break
     write_table(rows)
     print(f"table holds {len(rows)} rows")
 

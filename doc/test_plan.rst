@@ -1,0 +1,238 @@
+Test plan
+=========
+
+The block is verified with cocotb on Verilator, with every bound checker
+compiled in and the simulator started from random initial state. Expected
+values come from one transaction-level Python model written from the
+interface specification (``dv/model``) and, for the fit, from NumPy's
+``polyfit``. ``make test`` runs every test listed here. Each test is a
+pytest case that runs one cocotb test in its own simulator process.
+
+Benches
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - top
+     - what it drives
+   * - ``dv/test_radio.py``
+     - ``dv/tb/cty_tb_top.sv``, one or two nodes
+     - APB host model, radio RX and TX models, air model
+   * - ``dv/test_network.py``
+     - ``dv/tb/cty_tb_top.sv``, up to five nodes
+     - as above, with a connectivity matrix, CCA busy, loss and a host
+       that relocks on PHASE_ALARM
+   * - ``dv/unit/regress/test_regress.py``
+     - ``dv/unit/regress/cty_regress_tb.sv`` around cty_regress
+     - points and epochs directly, with a local counter that can jump
+       between points
+   * - ``dv/model/test_model.py``
+     - none
+     - self-checks of the reference model (CRC, frames, queue)
+
+Every node runs on its own cocotb clock, offset by up to 200 ppm and
+started at a random phase, at 1 fs resolution. The air model turns a TX SFD
+into receiver SFD strobes with the exact phase word and sends bytes back to
+back. A cycle watchdog fails a test that stops making progress.
+
+Simulation settings
+-------------------
+
+The network tests shorten every flood time so that a run takes seconds.
+The values are constants at the top of ``dv/tests/test_network_cases.py``:
+SYNC_PERIOD 5,000 ticks, ROOT_TIMEOUT 12,000 ticks, BACKOFF_UNIT 32 ticks
+with BACKOFF_EXP 3, MAX_RETRIES 2, HOP_LIMIT 8, AGE_LIMIT 4 (262,144
+ticks), TX latency 200 and RX latency 130 (1/64 tick). The sync period is
+longer than the 4,003-cycle fit delay plus a frame, so every fit applies
+before the next point.
+
+Radio and registers
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_reset_values
+     - every register's reset value and RW field width
+   * - test_unmapped_pslverr
+     - PSLVERR and zero data on unmapped addresses
+   * - test_w1c_collision
+     - W1C, a W1C in the cycle its bit is set again, interrupt enable
+   * - test_rx_stamp_phase, test_rx_phase_extremes
+     - RX stamp = N·64 − p − RX latency against the physical SFD instant,
+       phase words 0 and 63
+   * - test_rx_filter_and_fcs
+     - template filter, wrong length, bad FCS, short PHR, hop limit
+   * - test_fcs_failure_after_stamp
+     - a stamped frame that fails its FCS leaves no stamp, point or relay
+   * - test_rx_truncation_and_back_to_back
+     - truncation by an early SFD, an SFD in the cycle after a last byte
+   * - test_rx_random_traffic
+     - random good, corrupted, truncated and short frames against the
+       queue model
+   * - test_enable_toggled_during_rx
+     - clearing enable abandons a frame in reception (case C3)
+   * - test_queue_overflow_and_pop, test_pop_meets_ready
+     - allocation order, overflow of the oldest ready entry, a pop meeting
+       an entry that becomes ready
+   * - test_tx_root_frames, test_tx_to_receiver
+     - template, sequence byte, inserted time equal to the network time at
+       the sender's own TX SFD plus HOP_COMP, correction, FCS
+   * - test_cca_abort_phases
+     - CCA abort at the first byte, mid-header, at the time field and in
+       the capture cycle, each retried and restamped
+   * - test_tx_fail_after_retries
+     - TX_FAIL after MAX_RETRIES aborts
+   * - test_tx_ready_toggling
+     - random tx_ready with data held while not taken
+   * - test_radio_errors
+     - tx_start and cca_abort with no frame, a second tx_start
+   * - test_enable_cleared_tx
+     - enable cleared before tx_start, at the time field and mid-payload,
+       the frame completes (R5, C4)
+   * - test_reset_first_cycle, test_radio_random_init
+     - APB access, SFD and tx_ready in the first cycle after reset, from
+       several random initial states
+   * - test_reset_mid_traffic
+     - reset with an RX frame in flight, a TX frame at the time field and
+       mid-payload
+   * - test_local_preset
+     - preset while disabled and while enabled, counter wrap
+   * - test_counters
+     - counting, clear, a clear meeting an increment, saturation
+
+Network and accuracy
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_cold_start_two, test_cold_start_three
+     - eligible nodes enabled in the same cycle elect one root, the lowest
+       ID in the end (R1)
+   * - test_relay_after_lock
+     - zero backoff and short latency from power-up: the first relay leaves
+       only after the node locked on its second point (R6, C1)
+   * - test_two_parents
+     - one sequence from two senders gives one point and one relay, and
+       the parent moves to the lower hop
+   * - test_acceptance_table
+     - election of a lone node, then every row of the acceptance table
+   * - test_no_repeat_after_timeout
+     - a node that loses and regains its root never relays one sequence
+       twice
+   * - test_alarm_drops_relay
+     - a fit above PHASE_ALARM takes the node out of sync and drops its
+       relay
+   * - test_lower_root_mid_flood
+     - a lower-ID root during a fit and while a fit is pending: new
+       epoch, table flushed, relay cancelled, ROOT_CHANGE (R3)
+   * - test_hop_limit_and_retries
+     - hop limit, retries after CCA aborts, TX_FAIL
+   * - test_timeout_promotion_demotion
+     - root timeout, promotion of a lower-ID follower after eight points,
+       demotion
+   * - test_single_hop_accuracy
+     - mean absolute error under 15 ns and mean signed error under 3 ns
+       over 64 interpolated instants, pulses within one tick (R7)
+   * - test_four_hop_chain
+     - error at hop four under 60 ns
+   * - test_counter_wrap
+     - local counters preset near 2\ :sup:`48` before enabling
+   * - test_root_reboot_and_merge
+     - root reboot and partition merge with a relocking host, network
+       time monotonic while locked (R2)
+   * - test_back_to_back_syncs
+     - syncs closer than the fit delay: only the newest fit applies (R4)
+   * - test_lock_from_second_point
+     - the first fit steps without lock, the second locks, a step disarms
+       both compare channels (C1, C5)
+
+Regression unit
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_numerics
+     - eight points 10 s apart, ±40 ppm, 20 ns RMS noise, 40 seeds of which
+       8 cross the counter wrap: rate within 0.01 ppm of polyfit, offset
+       10 s ahead within 2 ns, at the default OUTLIER_LIMIT (R9)
+   * - test_every_n
+     - fits for every n from 1 to 8, n = 1 keeping the previous rate
+   * - test_age_out
+     - AGE_LIMIT drops old points
+   * - test_offset_saturation
+     - points whose offset leaves the range are dropped
+   * - test_outlier_old_point, test_outlier_newest_point, test_outlier_step
+     - outlier removal and refit, the suspect newest point, a frequency
+       step confirmed by the next point (C2)
+   * - test_rate_beyond_positive, test_rate_beyond_negative,
+       test_rate_inside
+     - a rate outside the 30-bit field is dropped, not saturated (R10)
+   * - test_point_during_fit
+     - a point during a fit restarts it, only the newest fit is delivered
+       (R4)
+   * - test_flush_during_fit, test_flush_after_fit
+     - an epoch change abandons a fit and empties the table (R3)
+   * - test_stale_epoch_point
+     - a point of an old epoch never enters the table
+
+Every regression test prints the point-to-fit latency of each fit and fails
+above 4,000 cycles or when a fit arrives less than 200 cycles before its
+apply instant.
+
+Assertions
+----------
+
+The bound checkers in ``rtl/chk`` run in every test. They cover the
+handshakes (payload stable while stalled, nothing valid in reset), the
+stamp queue (at most two pending RX and one pending TX entry, no pending
+entry lost), network time monotonic while locked, no stale-root point in
+the regression table, at most one committed relay per root and sequence,
+the fit arriving at least 200 cycles before its apply instant, and the APB
+protocol.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins
+   * - radio.abort_phase
+     - CCA abort at each phase of the abort window
+   * - radio.frame_kind
+     - sync, other header, wrong length, bad FCS, short, truncated
+   * - radio.queue_occupancy
+     - 0 to 4 entries in use
+   * - network.role_transition
+     - every role change that the flood rules allow
+   * - network.acceptance_row
+     - every row of the acceptance table
+   * - network.fit_outcome
+     - applied, dropped
+
+Each bench prints its coverage at the end of the run.
+
+Model checking
+--------------
+
+``make model`` runs two Murphi models with rumur, outside CI. The message
+model has three nodes, 3-bit sequences, one frame in flight per receiver
+and HOP_LIMIT 3, and checks one relay per sequence, strictly newer accepted
+sequences, a total acceptance table and deadlock freedom. The pipeline
+model follows one node cycle by cycle from point to applied fit and relay
+release, and checks that no stale point or fit is used. Their
+counterexamples led to the sequence continuation of a re-elected root, the
+relay drop on an out-of-sync fit, the relay memory and the timeout rule of
+the interface specification, and to the 8-bit point id.

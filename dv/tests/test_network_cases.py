@@ -1,0 +1,1464 @@
+"""Flood protocol and network-time tests of cty_tsu on the multi-node harness."""
+
+import sys
+from collections import Counter
+from fractions import Fraction
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+if str(ROOT) not in sys.path:
+    sys.path.insert(0, str(ROOT))
+
+import cocotb  # noqa: E402
+from cocotb.triggers import gather  # noqa: E402
+from cocotb_coverage.coverage import CoverPoint, coverage_db  # noqa: E402
+
+from dv.model.flood import (  # noqa: E402
+    APPLY_LATENCY,
+    POINTS_TO_PROMOTE,
+    FloodConfig,
+    FloodNode,
+    NetworkModel,
+    Role,
+    Row,
+    SyncFrame,
+    TimebaseModel,
+    compare_fires,
+    frame_ticks,
+)
+from dv.model.frames import SyncFields, Template, air_bytes, rx_verdict, with_fcs  # noqa: E402
+from dv.model.regmap import REGISTERS, irq_mask  # noqa: E402
+from dv.model.timing import AIR_MASK, LOCAL_MASK  # noqa: E402
+from dv.tb.env import AttemptPlan, PhaseAlarmHost, TsuEnv, interpolate_nt  # noqa: E402
+
+# Simulation settings
+SYNC_PERIOD = 5_000
+ROOT_TIMEOUT = 12_000
+BACKOFF_UNIT = 32
+BACKOFF_EXP = 3
+MAX_RETRIES = 2
+HOP_LIMIT = 8
+AGE_LIMIT = 4
+TX_LATENCY = 200
+RX_LATENCY = 130
+HOP_COMP = 0
+SHORT_LATENCY = 64
+SHORT_SYNC_PERIOD = 4_600
+TICK_NS = 12.5
+
+# Targets
+SINGLE_HOP_MEAN_ABS_NS = 15.0
+SINGLE_HOP_MEAN_SIGNED_NS = 3.0
+HOP_FOUR_NS = 60.0
+PULSE_SKEW_TICKS = 1
+SAMPLES = 64
+SAMPLE_SPACING = 100
+
+BACKOFF_WINDOW = ((1 << BACKOFF_EXP) - 1) * BACKOFF_UNIT
+TIMEOUT = {"timeout_time": 200, "timeout_unit": "ms"}
+
+
+# Coverage
+@CoverPoint("network.role_transition", xf=lambda old, new: (int(old), int(new)),
+            bins=[(0, 1), (0, 2), (1, 2), (2, 1), (1, 0)])
+def cover_role(old, new):
+    pass
+
+
+@CoverPoint("network.acceptance_row", xf=lambda row: row.value,
+            bins=[row.value for row in Row])
+def cover_row(row):
+    pass
+
+
+@CoverPoint("network.fit_outcome", xf=lambda kind: kind,
+            bins=["step_unlocked", "step_lock", "slew", "alarm", "relock_step"])
+def cover_fit(kind):
+    pass
+
+
+def report_coverage(dut):
+    coverage_db.report_coverage(dut._log.info, bins=True)
+    coverage_db.export_to_yaml("coverage.yml")
+
+
+# Node status
+class Status:
+    def __init__(self, value):
+        self.value = value
+        self.locked = value & 1
+        self.in_sync = (value >> 1) & 1
+        self.role = (value >> 2) & 3
+        self.points = (value >> 4) & 0xF
+        self.hop = (value >> 8) & 0xFF
+        self.root = value >> 16
+
+    def __repr__(self):
+        return (f"role={self.role} root={self.root:#06x} hop={self.hop} points={self.points} "
+                f"locked={self.locked} in_sync={self.in_sync}")
+
+
+async def status(node):
+    return Status(await node.read("STATUS"))
+
+
+async def counters(node):
+    cnt0, cnt1, cnt2, cnt3 = [await node.read(f"CNT{k}") for k in range(4)]
+    return dict(sync_accept=cnt0 & 0xFFFF, fcs_error=cnt0 >> 16, tx_done=cnt1 & 0xFFFF,
+                cca_abort=cnt1 >> 16, fit_drop=cnt2 & 0xFFFF, sync_drop=cnt2 >> 16,
+                radio_error=cnt3 & 0xFFFF)
+
+
+# Edge recorder for the irq and pulse outputs
+class Outputs:
+    def __init__(self, node):
+        self.node = node
+        self.irq_rises = []
+        self.pulse_rises = []
+        self._irq = 0
+        self._pulse = 0
+        node.on_edge.append(self._sample)
+
+    def _sample(self, node, edge):
+        if node.irq_value and not self._irq:
+            self.irq_rises.append(edge)
+        if node.pulse_value and not self._pulse:
+            self.pulse_rises.append(edge)
+        self._irq, self._pulse = node.irq_value, node.pulse_value
+
+
+# Deferred checks
+class Findings:
+    """Collects exact-cycle mismatches so that the rest of a test still runs."""
+
+    def __init__(self, log):
+        self.log = log
+        self.items = []
+
+    def expect(self, condition, text):
+        if not condition:
+            self.log.error("MISMATCH %s", text)
+            self.items.append(text)
+
+    def event_at(self, rises, apply, what):
+        """One irq rise for a fit applied at edge apply, seen in the next cycle."""
+        assert len(rises) == 1, f"{what}: irq rises at {rises}, expected one after edge {apply}"
+        assert apply < rises[0] <= apply + 3, f"{what}: irq rise at {rises[0]}, fit at {apply}"
+        self.expect(rises[0] == apply + 1,
+                    f"{what}: irq rose {rises[0] - apply} cycles after the apply cycle, expected 1")
+
+    def done(self):
+        assert not self.items, "; ".join(self.items)
+
+
+# Setup
+def template_for(address):
+    return Template.default(src=address)
+
+
+def flood_config(node_id, eligible=False, **overrides):
+    values = dict(node_id=node_id, root_eligible=eligible, sync_period=SYNC_PERIOD,
+                  root_timeout=ROOT_TIMEOUT, backoff_unit=BACKOFF_UNIT, backoff_exp=BACKOFF_EXP,
+                  max_retries=MAX_RETRIES, hop_limit=HOP_LIMIT, hop_comp=HOP_COMP)
+    values.update(overrides)
+    cfg = FloodConfig(**values)
+    assert cfg.timeout_rule_holds(frame_ticks(template_for(node_id).length, TX_LATENCY)), (
+        "ROOT_TIMEOUT too short for the flood timing rule")
+    return cfg
+
+
+class Collisions:
+    """Drops the later of two frames that overlap at one receiver, as a capturing receiver would.
+
+    The air model stops on two SFDs in one cycle at a receiver. Siblings relay in
+    the same cycle whenever the backoff is shorter than the fit latency, so this
+    adapter keeps mesh tests running.
+    """
+
+    def __init__(self, env, window=40):
+        self.env = env
+        self.window = window
+        self.busy = {}
+        self.dropped = []
+        self._transmit = env.air.transmit
+        env.air.transmit = self.transmit
+
+    def transmit(self, frame):
+        air = self.env.air
+        for receiver in self.env.nodes:
+            a, b = frame.tx, receiver.index
+            if a == b or not air.link(a, b):
+                continue
+            edge, _ = air._delivery(receiver, frame.sfd_fs)
+            last = self.busy.get(b)
+            if last is not None and abs(edge - last) < self.window:
+                air.drop_next(a, b)
+                self.dropped.append((a, b, edge))
+                receiver.log.info("air: frame from node %d lost at node %d by collision", a, b)
+        self._transmit(frame)
+        for b, edge, _ in frame.deliveries:
+            self.busy[b] = edge
+
+
+async def start_env(dut, seed, ppm, watchdog_cycles):
+    env = TsuEnv(dut, nodes=len(ppm), ppm=ppm, seed=seed, watchdog_cycles=watchdog_cycles)
+    env.collisions = Collisions(env)
+    await env.start()
+    dut._log.info("seed %d, clocks at %s ppm", seed, ", ".join(f"{value:+.1f}" for value in ppm))
+    return env
+
+
+async def configure(node, cfg, tx_latency=TX_LATENCY, rx_latency=RX_LATENCY, irq_enable=0,
+                    **registers):
+    await node.configure(node_id=cfg.node_id, template=template_for(cfg.node_id),
+                         tx_latency=tx_latency, rx_latency=rx_latency, hop_comp=cfg.hop_comp,
+                         sync_period=cfg.sync_period, root_timeout=cfg.root_timeout,
+                         backoff=(cfg.backoff_unit, cfg.backoff_exp, cfg.max_retries),
+                         hop_limit=cfg.hop_limit, irq_enable=irq_enable, AGE_LIMIT=AGE_LIMIT,
+                         **registers)
+
+
+async def configure_all(env, configs, **kwargs):
+    tasks = [cocotb.start_soon(configure(node, cfg, **kwargs))
+             for node, cfg in zip(env.nodes, configs)]
+    await gather(*tasks)
+
+
+async def enable_all(env, configs, indices=None):
+    """Start the CTRL writes of every node at the same instant."""
+    indices = range(len(configs)) if indices is None else indices
+    tasks = [cocotb.start_soon(env.nodes[i].enable(root_eligible=configs[i].root_eligible))
+             for i in indices]
+    await gather(*tasks)
+
+
+def line(env, count):
+    for i in range(count - 1):
+        env.air.connect(i, i + 1)
+
+
+def mesh(env, count):
+    for i in range(count):
+        for j in range(i + 1, count):
+            env.air.connect(i, j)
+
+
+async def wait_ticks(env, ticks, node=0):
+    await env.nodes[node].cycles(ticks)
+
+
+# Air frames
+def decode(frame, template):
+    verdict = rx_verdict(template, frame.data[0], frame.data[1:], hop_limit=256)
+    return verdict.fields if verdict.is_sync else None
+
+
+def sync_frames(env, configs, tx=None, since_edge=None):
+    """(frame, fields) of every completed sync frame on air."""
+    result = []
+    for frame in env.air.frames:
+        if tx is not None and frame.tx != tx:
+            continue
+        if since_edge is not None and frame.start_edge < since_edge:
+            continue
+        fields = decode(frame, template_for(configs[frame.tx].node_id))
+        if fields is not None:
+            result.append((frame, fields))
+    return result
+
+
+def check_one_relay_per_sequence(env, configs, restarts=()):
+    """Every node completes at most one frame per (root, sequence) between root restarts (fs)."""
+    for i in range(len(env.nodes)):
+        seen = Counter((fields.root, fields.seq, sum(frame.sfd_fs > t for t in restarts))
+                       for frame, fields in sync_frames(env, configs, tx=i))
+        repeated = {key: count for key, count in seen.items() if count > 1}
+        assert not repeated, f"node {i} sent a sequence more than once: {repeated}"
+
+
+def last_byte_edge(node, sfd_edge):
+    """Edge of the last PSDU byte of the frame whose SFD was driven at sfd_edge."""
+    remaining = None
+    for edge, cycle in node.rx.log:
+        if edge <= sfd_edge:
+            continue
+        if cycle.sfd and remaining is not None and remaining > 0:
+            return None
+        if cycle.valid:
+            if remaining is None:
+                if not cycle.phr:
+                    continue
+                remaining = cycle.data & 0x7F
+            else:
+                remaining -= 1
+            if remaining == 0:
+                return edge
+    return None
+
+
+def check_relays_after_fit(env, configs, log):
+    """A relay is offered only after its own point's fit could have applied, and only after lock.
+
+    The first relay must carry the second or a later sequence the node received.
+    """
+    for i, node in enumerate(env.nodes):
+        received = {}
+        for frame in env.air.frames:
+            for receiver, sfd_edge, _ in frame.deliveries:
+                if receiver != i or frame.faults.get(i) is not None:
+                    continue
+                fields = decode(frame, template_for(configs[frame.tx].node_id))
+                if fields is None:
+                    continue
+                last = last_byte_edge(node, sfd_edge)
+                if last is not None:
+                    received.setdefault((fields.root, fields.seq), last)
+        order = sorted(received.items(), key=lambda item: item[1])
+        relays = [(frame, fields) for frame, fields in sync_frames(env, configs, tx=i)
+                  if fields.hop > 0]
+        for frame, fields in relays:
+            key = (fields.root, fields.seq)
+            assert key in received, f"node {i} relayed root {key[0]:#x} seq {key[1]} it never received"
+            first_valid = frame.attempt.first_edge
+            earliest = received[key] + APPLY_LATENCY
+            assert first_valid > earliest, (
+                f"node {i} offered the relay of seq {fields.seq} at edge {first_valid}, "
+                f"before its fit at edge {earliest}")
+        if relays:
+            first = relays[0][1]
+            rank = [key for key, _ in order if key[0] == first.root].index((first.root, first.seq))
+            assert rank >= 1, f"node {i} relayed seq {first.seq}, its first point from that root"
+            log.info("node %d: first relay carries seq %d, point %d from root %#x",
+                     i, first.seq, rank + 1, first.root)
+
+
+async def replay_counters(env, configs, log):
+    """Replay every delivered sync frame through each node's model and compare the counters.
+
+    Every link is cut first and frames in flight are let finish, so the air log is complete.
+    """
+    for a, b in list(env.air.links):
+        env.air.disconnect(a, b)
+    await wait_ticks(env, 300)
+    for i, node in enumerate(env.nodes):
+        mapping = await local_map(node)
+        arrivals = []
+        for frame in env.air.frames:
+            for receiver, sfd_edge, _ in frame.deliveries:
+                if receiver != i or frame.faults.get(i) is not None:
+                    continue
+                fields = decode(frame, template_for(configs[frame.tx].node_id))
+                last = last_byte_edge(node, sfd_edge)
+                if fields is not None and last is not None:
+                    arrivals.append((last, fields))
+        arrivals.sort(key=lambda item: item[0])
+        model = FloodNode(configs[i])
+        model.enable(mapping.local(arrivals[0][0]) - 1 if arrivals else 0)
+        for last, fields in arrivals:
+            local = mapping.local(last)
+            decision = model.receive(local + 3, frame_model(fields), last_byte=local)
+            cover_row(decision.row)
+        seen = await counters(node)
+        got = (seen["sync_accept"], seen["sync_drop"])
+        wanted = (model.counters.sync_accept, model.counters.sync_drop)
+        rows = Counter(decision.row.value for _, _, decision in model.decisions)
+        log.info("node %d: SYNC_ACCEPT, SYNC_DROP %s, model %s, rows %s", i, got, wanted, dict(rows))
+        assert got == wanted, f"node {i}: SYNC_ACCEPT, SYNC_DROP {got}, model {wanted}"
+
+
+# Time measurement
+async def snapshot_pairs(env, a, b, count, spacing):
+    """Snapshots of two nodes taken together, count + 1 times."""
+    snaps = ([], [])
+    for _ in range(count + 1):
+        task_a = cocotb.start_soon(env.nodes[a].snapshot())
+        task_b = cocotb.start_soon(env.nodes[b].snapshot())
+        snaps[0].append(await task_a)
+        snaps[1].append(await task_b)
+        await env.nodes[a].cycles(spacing)
+    return snaps
+
+
+def compare_snapshots(snaps_a, snaps_b):
+    """Errors b - a in ns at count instants between the snapshot pairs."""
+    errors = []
+    for k in range(len(snaps_a) - 1):
+        low = max(snaps_a[k].time_fs, snaps_b[k].time_fs)
+        high = min(snaps_a[k + 1].time_fs, snaps_b[k + 1].time_fs)
+        instant = (low + high) // 2
+        diff = interpolate_nt(snaps_b, instant) - interpolate_nt(snaps_a, instant)
+        errors.append(float(diff) * TICK_NS)
+    return errors
+
+
+def nt_ticks(snap):
+    return Fraction(snap.nt, 1 << 16)
+
+
+def sender_error(snap, sender):
+    """Network time of a snapshot minus a virtual sender's time, in ticks, over the 48-bit wrap."""
+    diff = (Fraction(snap.nt, 1 << 16) - sender.time_at(snap.time_fs)) % (1 << 48)
+    return diff - (1 << 48) if diff >= 1 << 47 else diff
+
+
+class Monotonic:
+    """Samples a node's network time and STATUS.LOCKED and checks that NT never falls while locked."""
+
+    def __init__(self, env, index, spacing=3000, host=None):
+        self.env = env
+        self.node = env.nodes[index]
+        self.index = index
+        self.spacing = spacing
+        self.host = host
+        self.samples = 0
+        self.falls = []
+        self.task = cocotb.start_soon(self._run())
+
+    def relocks(self):
+        return self.host.relocks if self.host else 0
+
+    async def _run(self):
+        previous = None
+        while True:
+            relocks = self.relocks()
+            before = await status(self.node)
+            snap = await self.node.snapshot()
+            after = await status(self.node)
+            locked = before.locked and after.locked and self.relocks() == relocks
+            if previous is not None and locked and previous[1] and previous[2] == relocks:
+                delta = (snap.nt - previous[0].nt) & AIR_MASK
+                if delta >= 1 << 63:
+                    self.falls.append((previous[0], snap))
+            previous = (snap, locked, self.relocks())
+            self.samples += 1
+            await self.node.cycles(self.spacing)
+
+    def stop(self):
+        self.task.cancel()
+        assert not self.falls, f"node {self.index}: network time fell while locked: {self.falls[:2]}"
+
+
+class RoleWatch:
+    """Polls STATUS.ROLE of every node and records the transitions."""
+
+    def __init__(self, env, spacing=2000):
+        self.env = env
+        self.spacing = spacing
+        self.roles = [None] * len(env.nodes)
+        self.transitions = []
+        self.tasks = [cocotb.start_soon(self._run(i)) for i in range(len(env.nodes))]
+
+    async def _run(self, index):
+        node = self.env.nodes[index]
+        while True:
+            role = (await status(node)).role
+            old = self.roles[index]
+            if old is not None and role != old:
+                self.transitions.append((index, node.current_edge, old, role))
+                cover_role(old, role)
+                node.log.info("node %d: role %d -> %d at edge %d", index, old, role,
+                              node.current_edge)
+            self.roles[index] = role
+            await node.cycles(self.spacing)
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+
+async def wait_for(node, predicate, limit, step=1000, what="condition"):
+    """Poll STATUS until predicate(status) holds; returns the status."""
+    waited = 0
+    while True:
+        current = await status(node)
+        if predicate(current):
+            return current
+        assert waited < limit, f"node {node.index}: {what} not reached in {limit} cycles ({current})"
+        await node.cycles(step)
+        waited += step
+
+
+# Virtual senders for directed tests
+class VirtualRoot:
+    """An ideal 80 MHz sender whose network time is its own sim time."""
+
+    def __init__(self, env, root_id, address=None, offset_ticks=0, template=None):
+        self.env = env
+        self.root_id = root_id
+        self.address = root_id if address is None else address
+        self.offset_ticks = Fraction(offset_ticks)
+        self.template = template or template_for(self.address)
+        self.seq = 0
+
+    def time_at(self, t_fs):
+        return Fraction(t_fs, 12_500_000) + self.offset_ticks
+
+    def psdu(self, fields):
+        header = bytearray(self.template.padded()[: self.template.length])
+        header[2] = fields.seq & 0xFF
+        offset = self.template.src_offset
+        header[offset: offset + 2] = (fields.src & 0xFFFF).to_bytes(2, "little")
+        return with_fcs(bytes(header) + fields.payload())
+
+    def send(self, receiver, seq=None, hop=0, root=None, src=None, time_error_ticks=0, lead=12,
+             corr=0):
+        """Inject a sync frame; returns (fields, sfd_edge, last_edge) at the receiver."""
+        node = self.env.nodes[receiver]
+        if seq is None:
+            self.seq = (self.seq + 1) & 0xFFFF
+            seq = self.seq
+        sfd_fs = node.edge_time(node.last_edge() + lead)
+        time = self.time_at(sfd_fs) + Fraction(time_error_ticks)
+        fields = SyncFields(root=self.root_id if root is None else root, seq=seq, hop=hop,
+                            time=round(time * (1 << 16)) & AIR_MASK, corr=corr,
+                            src=self.address if src is None else src)
+        sfd_edge, phase, last_edge = self.env.air.inject(node, air_bytes(self.psdu(fields)), sfd_fs)
+        self.last_sfd = (sfd_edge, phase)
+        return fields, sfd_edge, last_edge
+
+
+class LocalMap:
+    """Maps edges of one node to its local time through a snapshot."""
+
+    def __init__(self, node, snap):
+        self.node = node
+        self.snap = snap
+
+    def local(self, edge):
+        return self.node.local_at(edge, self.snap)
+
+    def edge(self, local):
+        return self.node.edge_of_local(local, self.snap)
+
+
+async def local_map(node):
+    return LocalMap(node, await node.snapshot())
+
+
+def frame_model(fields):
+    return SyncFrame(src=fields.src, root=fields.root, seq=fields.seq, hop=fields.hop,
+                     time=fields.time, corr=fields.corr)
+
+
+class DirectedNode:
+    """A DUT node fed by virtual senders, with its flood model alongside."""
+
+    def __init__(self, env, index, cfg, mapping):
+        self.env = env
+        self.node = env.nodes[index]
+        self.index = index
+        self.model = FloodNode(cfg)
+        self.map = mapping
+        self.role = None
+        self.model.enable(mapping.local(self.node.current_edge))
+
+    def stamp(self, sender):
+        """RX stamp (1/64 tick) of the sender's last frame at this node."""
+        sfd_edge, phase = sender.last_sfd
+        return (self.map.local(sfd_edge) * 64 - phase - self.node.model.values["RX_LATENCY"]) \
+            & ((1 << 54) - 1)
+
+    async def deliver(self, sender, **kwargs):
+        fields, sfd_edge, last_edge = sender.send(self.index, **kwargs)
+        await self.node.wait_edge(last_edge + 4)
+        last_local = self.map.local(last_edge)
+        decision = self.model.receive(last_local + 3, frame_model(fields), last_byte=last_local)
+        cover_row(decision.row)
+        self.node.log.info("node %d: seq %d root %#x hop %d from %#x -> %s", self.index, fields.seq,
+                           fields.root, fields.hop, fields.src, decision.row.value)
+        return fields, last_edge, decision
+
+    def now_local(self):
+        return self.map.local(self.node.current_edge)
+
+    async def relock(self):
+        await self.node.relock()
+        self.model.advance(self.now_local())
+        self.model.relock()
+
+    def step_edges(self):
+        """Edges at which the model's fits stepped the network time."""
+        return [self.map.edge(at) for at, outcome, _, _ in self.model.fit_events if outcome == "step"]
+
+    async def check_status(self, what=""):
+        current = await status(self.node)
+        if self.role is not None and current.role != self.role:
+            cover_role(self.role, current.role)
+        self.role = current.role
+        self.model.advance(self.now_local())
+        expected = self.model.expected_status()
+        seen = dict(role=current.role, root=current.root, hop=current.hop,
+                    table_points=current.points, locked=current.locked)
+        wanted = {key: expected[key] for key in seen}
+
+        # Leave out the hop of an unsynced node, which the specification leaves open
+        if expected["role"] == Role.UNSYNCED:
+            del seen["hop"], wanted["hop"]
+        assert seen == wanted, f"{what}: STATUS {seen}, model {wanted}"
+        return current
+
+    async def check_counters(self, what=""):
+        seen = await counters(self.node)
+        wanted = dict(sync_accept=self.model.counters.sync_accept,
+                      sync_drop=self.model.counters.sync_drop)
+        got = {key: seen[key] for key in wanted}
+        assert got == wanted, f"{what}: counters {got}, model {wanted}"
+
+
+def apply_edge(mapping, last_edge):
+    """Edge of the cycle in which the fit of the frame ending at last_edge applies."""
+    return mapping.edge(mapping.local(last_edge) + APPLY_LATENCY)
+
+
+async def clear_irq(node, *names):
+    await node.write("IRQ_STATUS", irq_mask(*names))
+
+
+async def directed_setup(dut, seed, ppm=-35.0, irq_names=("TIME_STEP",), **registers):
+    env = await start_env(dut, seed, [ppm], watchdog_cycles=600_000)
+    cfg = flood_config(0x40, eligible=False)
+    node = env.nodes[0]
+    await configure(node, cfg, irq_enable=irq_mask(*irq_names), **registers)
+    await node.enable(root_eligible=False)
+    mapping = await local_map(node)
+    return env, cfg, node, mapping
+
+
+# Tests
+async def run_cold_start(dut, ids, seed):
+    ppm = [23.0, -71.0, 140.0][: len(ids)]
+    env = await start_env(dut, seed, ppm, watchdog_cycles=ROOT_TIMEOUT + 26 * SYNC_PERIOD)
+    configs = [flood_config(node_id, eligible=True) for node_id in ids]
+    mesh(env, len(ids))
+    await configure_all(env, configs)
+    watch = RoleWatch(env)
+    await enable_all(env, configs)
+    dut._log.info("enabled %d root-eligible nodes together, ids %s", len(ids), [hex(i) for i in ids])
+
+    # Wait for the election and any promotion of the lowest ID
+    model = NetworkModel(configs, [[i != j for j in range(len(ids))] for i in range(len(ids))])
+    winner = model.expected_root(range(len(ids)))
+    settle = ROOT_TIMEOUT + BACKOFF_WINDOW + 12 * SYNC_PERIOD
+    await wait_for(env.nodes[winner], lambda s: s.role == Role.ROOT, settle, step=4000,
+                   what="lowest ID as root")
+    await wait_ticks(env, 2 * SYNC_PERIOD)
+    mark = env.nodes[0].current_edge
+
+    # Check one root and every follower at its model hop
+    await wait_ticks(env, 2 * SYNC_PERIOD)
+    hops = model.reached(winner)
+    watch.stop()
+    states = [await status(node) for node in env.nodes]
+    for i, state in enumerate(states):
+        dut._log.info("node %d (id %#x): %s", i, ids[i], state)
+    roots = [i for i, state in enumerate(states) if state.role == Role.ROOT]
+    assert roots == [winner], f"roots {roots}, expected only node {winner}"
+    for i, state in enumerate(states):
+        if i != winner:
+            assert (state.role, state.root, state.hop) == (Role.FOLLOWER, ids[winner], hops[i]), (
+                f"node {i}: {state}")
+            assert state.locked and state.in_sync, f"node {i} not in sync: {state}"
+    senders = {frame.tx for frame, fields in sync_frames(env, configs, since_edge=mark)
+               if fields.hop == 0}
+    assert senders == {winner}, f"hop-0 senders after settling: {senders}"
+    check_one_relay_per_sequence(env, configs)
+    dut._log.info("role transitions: %s", watch.transitions)
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_cold_start_two(dut):
+    await run_cold_start(dut, [0x0030, 0x0012], seed=11)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_cold_start_three(dut):
+    await run_cold_start(dut, [0x0051, 0x0017, 0x0033], seed=12)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_relay_after_lock(dut):
+    """Zero backoff, short latency, chain of three from power-up."""
+    env = await start_env(dut, 21, [0.0, 95.0, -120.0],
+                          watchdog_cycles=ROOT_TIMEOUT + 14 * SYNC_PERIOD)
+    configs = [flood_config(0x0002, eligible=True, backoff_exp=0),
+               flood_config(0x0020, backoff_exp=0), flood_config(0x0030, backoff_exp=0)]
+    line(env, 3)
+    await configure_all(env, configs, tx_latency=SHORT_LATENCY, rx_latency=SHORT_LATENCY)
+    await enable_all(env, configs)
+
+    # Run until the end of the chain is locked
+    await wait_for(env.nodes[2], lambda s: s.locked, ROOT_TIMEOUT + 10 * SYNC_PERIOD, step=2000,
+                   what="lock at hop 2")
+    await wait_ticks(env, 2 * SYNC_PERIOD)
+
+    # Check relay timing and the first relayed sequence
+    check_relays_after_fit(env, configs, dut._log)
+    check_one_relay_per_sequence(env, configs)
+    first_relays = {}
+    for frame, fields in sync_frames(env, configs):
+        first_relays.setdefault(frame.tx, fields)
+    assert 1 in first_relays, "node 1 never relayed"
+    for i in (1, 2):
+        state = await status(env.nodes[i])
+        assert state.locked and state.in_sync and state.hop == i, f"node {i}: {state}"
+
+    # Check that hop 2 tracks the root to a tick
+    snaps = await snapshot_pairs(env, 0, 2, 8, 500)
+    errors = compare_snapshots(*snaps)
+    worst = max(abs(e) for e in errors)
+    dut._log.info("hop 2 worst error %.2f ns after a zero-backoff start", worst)
+    assert worst < 2 * HOP_FOUR_NS, f"hop 2 error {worst:.1f} ns"
+    await replay_counters(env, configs, dut._log)
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_two_parents(dut):
+    """The same sequence from two senders: one point, one relay, parent to the lower hop."""
+    env, cfg, node, mapping = await directed_setup(dut, 31, irq_names=("SYNC_ACCEPT",))
+    target = DirectedNode(env, 0, cfg, mapping)
+    far = VirtualRoot(env, 0x0005, address=0x0101)
+    near = VirtualRoot(env, 0x0005, address=0x0102)
+
+    # Lock on frames from the far sender at hop 3
+    for _ in range(3):
+        await target.deliver(far, hop=3)
+        await node.cycles(SYNC_PERIOD)
+    await target.check_status("after three points at hop 3")
+    assert (await status(node)).locked, "not locked after three points"
+
+    async def both(first, first_hop, second, second_hop, rows):
+        seq = (far.seq + 1) & 0xFFFF
+        far.seq = near.seq = seq
+        points_before = (await status(node)).points
+        _, _, decision_first = await target.deliver(first, seq=seq, hop=first_hop)
+        await node.cycles(50)
+        _, _, decision_second = await target.deliver(second, seq=seq, hop=second_hop)
+        assert (decision_first.row, decision_second.row) == rows, "model took another path"
+        current = await target.check_status(f"seq {seq}")
+        assert current.points == min(8, points_before + 1), "one sequence gave two points"
+        await node.cycles(SYNC_PERIOD)
+        return current
+
+    # Far parent first, then the near sender with the same sequence
+    current = await both(far, 3, near, 1, (Row.ACCEPT, Row.SAME_SEQUENCE))
+    assert current.hop == 2, f"parent not switched to the hop-1 sender: {current}"
+
+    # Send the near parent first and the far copy second
+    current = await both(near, 1, far, 3, (Row.ACCEPT, Row.SAME_SEQUENCE))
+    assert current.hop == 2, f"parent moved to a higher hop: {current}"
+
+    # A newer sequence from the far sender while the parent is fresh
+    current = await both(far, 3, near, 1, (Row.OTHER_SENDER, Row.ACCEPT))
+    assert current.hop == 2
+    await target.check_counters("end")
+
+    # Check one relay for every accepted sequence from the second on
+    relays = [decode(frame, template_for(cfg.node_id)) for frame in node.radio.frames]
+    dut._log.info("relays (seq, hop): %s", [(f.seq, f.hop) for f in relays])
+    per_seq = Counter(f.seq for f in relays)
+    assert sorted(per_seq) == list(range(2, far.seq + 1)), f"relayed sequences {sorted(per_seq)}"
+    assert all(count == 1 for count in per_seq.values()), f"relays per sequence {per_seq}"
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_acceptance_table(dut):
+    """Election of a lone eligible node, then every row of the acceptance table."""
+    env = await start_env(dut, 35, [-140.0], watchdog_cycles=400_000)
+    cfg = flood_config(0x0043, eligible=True)
+    node = env.nodes[0]
+    await configure(node, cfg)
+    mapping = await local_map(node)
+
+    # Enable and check the election instant against the model's stagger
+    await node.enable(root_eligible=True)
+    enabled = node.last_edge() + 1
+    target = DirectedNode(env, 0, cfg, mapping)
+    target.model.enable(mapping.local(enabled))
+    election = mapping.edge(target.model.deadline())
+    dut._log.info("model: election %d cycles after enable (stagger %d)", election - enabled,
+                  target.model.stagger)
+    await node.wait_edge(election - 40)
+    assert (await status(node)).role == Role.UNSYNCED, "elected before ROOT_TIMEOUT + stagger"
+    await node.wait_edge(election + 40)
+    assert (await status(node)).role == Role.ROOT, "not root after ROOT_TIMEOUT + stagger"
+    target.model.advance(target.now_local())
+    await target.check_status("after the election")
+    first = await env.air.wait_frame(tx=0, timeout_cycles=SYNC_PERIOD) if not node.radio.frames \
+        else node.radio.frames[0]
+    fields = decode(first, template_for(cfg.node_id))
+    assert (fields.root, fields.seq, fields.hop) == (cfg.node_id, 1, 0), f"first sync {fields}"
+
+    # Frames a root drops and counts
+    for root_id in (cfg.node_id, 0x0090):
+        sender = VirtualRoot(env, root_id, address=0x0300)
+        _, _, decision = await target.deliver(sender)
+        await target.check_status(f"root {root_id:#x} heard by the root")
+    await target.check_counters("root drops")
+
+    # A lower root demotes the node
+    lower = VirtualRoot(env, 0x0020, address=0x0301)
+    far = VirtualRoot(env, 0x0020, address=0x0302)
+    _, _, decision = await target.deliver(lower, hop=0)
+    assert decision.demoted
+    await target.check_status("demoted")
+
+    # Older, same and hop-limit frames
+    await target.deliver(lower, seq=lower.seq - 1 & 0xFFFF, hop=0)
+    await target.deliver(far, seq=lower.seq, hop=0)
+    before = await counters(node)
+    fields, _, _ = lower.send(0, seq=lower.seq + 1 & 0xFFFF, hop=HOP_LIMIT)
+    cover_row(target.model.classify(target.now_local(), frame_model(fields)))
+    await node.cycles(100)
+    assert await counters(node) == before, "a frame at the hop limit was counted"
+    await target.check_status("older, same and hop-limit frames")
+    await target.check_counters("older, same and hop-limit frames")
+
+    # A worse sender is dropped while the parent is fresh and accepted once it is stale
+    far.seq = lower.seq
+    _, _, decision = await target.deliver(far, hop=2)
+    assert decision.row == Row.OTHER_SENDER
+    await node.cycles(cfg.stale_after() + 200)
+    _, _, decision = await target.deliver(far, hop=2)
+    assert decision.row == Row.ACCEPT, f"model row {decision.row}"
+    await target.check_status("stale parent replaced")
+    await target.check_counters("end")
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_no_repeat_after_timeout(dut):
+    """A node that loses and regains a root never relays one sequence twice."""
+    env, cfg, node, mapping = await directed_setup(dut, 45, ppm=17.0, irq_names=())
+    target = DirectedNode(env, 0, cfg, mapping)
+    root = VirtualRoot(env, 0x0011, address=0x0111)
+
+    # Lock and relay sequences 2 and 3
+    for _ in range(3):
+        await target.deliver(root)
+        await node.cycles(SYNC_PERIOD)
+    sent = [decode(frame, template_for(cfg.node_id)).seq for frame in node.radio.frames]
+    assert sent == [2, 3], f"relayed sequences {sent}"
+
+    # Time out, then hear sequence 3 again
+    await node.cycles(ROOT_TIMEOUT)
+    current = await target.check_status("after the root timeout")
+    assert current.role == Role.UNSYNCED and current.root == root.root_id, f"{current}"
+    _, _, decision = await target.deliver(root, seq=3)
+    assert decision.row == Row.ADOPT
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    await target.check_status("sequence 3 readopted")
+
+    # The next sequence is relayed once
+    root.seq = 3
+    await node.cycles(SYNC_PERIOD)
+    await target.deliver(root)
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    sent = [decode(frame, template_for(cfg.node_id)).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences: %s", sent)
+    assert sent == [2, 3, 4], f"relayed sequences {sent}, sequence 3 must not repeat"
+    await target.check_counters("end")
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_alarm_drops_relay(dut):
+    """A fit with a phase error above PHASE_ALARM takes the node out of sync and drops its relay."""
+    env, cfg, node, mapping = await directed_setup(dut, 47, ppm=-66.0, irq_names=("PHASE_ALARM",))
+    target = DirectedNode(env, 0, cfg, mapping)
+    offset = 300
+    root_a = VirtualRoot(env, 0x0200, address=0x0201)
+    root_b = VirtualRoot(env, 0x0100, address=0x0101, offset_ticks=offset)
+    root_b.seq = 9
+
+    # Lock to root A
+    for _ in range(3):
+        await target.deliver(root_a)
+        await node.cycles(SYNC_PERIOD)
+    relays_before = len(node.radio.frames)
+
+    # Adopt root B, which runs 300 ticks ahead, so the one-point fit raises the alarm
+    await target.deliver(root_b)
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    current = await status(node)
+    phase_err = await node.read("PHASE_ERR")
+    phase_err = phase_err - (1 << 32) if phase_err >> 31 else phase_err
+    timebase = TimebaseModel()
+    timebase.locked = True
+    timebase.apply(offset, points=1)
+    dut._log.info("root B adopted: %s, PHASE_ERR %.2f ticks", current, phase_err / 64)
+    assert "PHASE_ALARM" in timebase.irq
+    assert await node.read("IRQ_STATUS") & irq_mask("PHASE_ALARM"), "no PHASE_ALARM"
+    assert current.locked and not current.in_sync, f"{current}"
+    assert abs(phase_err / 64 - offset) < 2, f"PHASE_ERR {phase_err / 64:.2f} ticks, model {offset}"
+    sent = [decode(frame, template_for(cfg.node_id)) for frame in node.radio.frames[relays_before:]]
+    assert not sent, f"relay sent after a phase alarm: {[(f.root, f.seq) for f in sent]}"
+
+    # Relock, so the next fit steps and relays resume in sync
+    await target.relock()
+    for _ in range(3):
+        await node.cycles(SYNC_PERIOD)
+        await target.deliver(root_b)
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    current = await status(node)
+    sent = [decode(frame, template_for(cfg.node_id)).seq for frame in node.radio.frames[relays_before:]]
+    dut._log.info("after the relock: %s, relayed sequences of root B %s", current, sent)
+    assert current.locked and current.in_sync, f"{current}"
+    assert sent and sent[-1] == root_b.seq and 10 not in sent, f"relays {sent}"
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_lower_root_mid_flood(dut):
+    """Root B (lower ID) arrives while a fit of root A runs, and while A's fit is pending."""
+    env, cfg, node, mapping = await directed_setup(
+        dut, 41, irq_names=("TIME_STEP", "LOCK", "ROOT_CHANGE"))
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    outputs = Outputs(node)
+    root_a = VirtualRoot(env, 0x0200, offset_ticks=1000)
+    root_b = VirtualRoot(env, 0x0100, offset_ticks=1000)
+    root_c = VirtualRoot(env, 0x0080, offset_ticks=1000)
+
+    # Lock to root A
+    for _ in range(4):
+        await target.deliver(root_a)
+        await node.cycles(SYNC_PERIOD)
+    assert (await status(node)).locked
+    await clear_irq(node, "TIME_STEP", "LOCK", "ROOT_CHANGE")
+    relays_before = len(node.radio.frames)
+
+    # Root B during root A's fit
+    _, last_a, _ = await target.deliver(root_a)
+    await node.cycles(900)
+    _, last_b, decision = await target.deliver(root_b)
+    assert decision.row == Row.ADOPT
+    current = await target.check_status("root B during a fit")
+    assert current.points == 1, f"table not flushed: {current}"
+    irq_status = await node.read("IRQ_STATUS")
+    assert irq_status & irq_mask("ROOT_CHANGE"), "no ROOT_CHANGE"
+    await node.wait_edge(apply_edge(mapping, last_b) + 3000)
+    sent = [decode(frame, template_for(cfg.node_id)) for frame in node.radio.frames[relays_before:]]
+    assert all(f.root != root_a.root_id for f in sent), "relay of root A sent after root B"
+    assert any(f.root == root_b.root_id for f in sent), "no relay of root B's sync"
+
+    # Root C while root B's fit is pending, after a relock
+    await node.cycles(SYNC_PERIOD)
+    await target.deliver(root_b)
+    await node.cycles(SYNC_PERIOD)
+    await target.relock()
+    await clear_irq(node, "TIME_STEP", "LOCK", "ROOT_CHANGE")
+    outputs.irq_rises.clear()
+    _, last_b, _ = await target.deliver(root_b)
+    stale_apply = apply_edge(mapping, last_b)
+    await node.wait_edge(stale_apply - 400)
+    _, last_c, decision = await target.deliver(root_c)
+    assert decision.row == Row.ADOPT
+    await node.wait_edge(stale_apply + 20)
+    current = await status(node)
+    assert not current.locked, f"stale fit of root B applied after root C arrived: {current}"
+    assert current.points == 1, f"table not flushed for root C: {current}"
+    await clear_irq(node, "ROOT_CHANGE")
+    outputs.irq_rises.clear()
+    fresh_apply = apply_edge(mapping, last_c)
+    await node.wait_edge(fresh_apply + 20)
+    irq_status = await node.read("IRQ_STATUS")
+    assert irq_status & irq_mask("TIME_STEP"), "root C's fit did not step after the relock"
+    assert not irq_status & irq_mask("LOCK"), "a one-point fit set lock"
+    findings.event_at(outputs.irq_rises[:1], fresh_apply, "TIME_STEP of root C's fit")
+    cover_fit("relock_step")
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+
+@cocotb.test(**TIMEOUT)
+async def test_hop_limit_and_retries(dut):
+    hop_limit = 3
+    env = await start_env(dut, 51, [61.0], watchdog_cycles=900_000)
+    cfg = flood_config(0x40, hop_limit=hop_limit, max_retries=MAX_RETRIES)
+    node = env.nodes[0]
+    await configure(node, cfg, irq_enable=irq_mask("TX_FAIL"))
+    await node.enable()
+    target = DirectedNode(env, 0, cfg, await local_map(node))
+    root = VirtualRoot(env, 0x0007, address=0x0070)
+
+    # Lock at hop 1
+    for _ in range(3):
+        await target.deliver(root, hop=0)
+        await node.cycles(SYNC_PERIOD)
+    base_frames = len(node.radio.frames)
+
+    # Check that a frame at hop limit - 1 is accepted but not relayed
+    await target.deliver(root, hop=hop_limit - 1)
+    await node.cycles(APPLY_LATENCY + 1000)
+    assert len(node.radio.frames) == base_frames, "relay sent for hop + 1 at the hop limit"
+    await target.check_status("hop limit - 1")
+
+    # Check that a frame at the hop limit is not a sync frame
+    before = await counters(node)
+    fields, _, _ = root.send(0, hop=hop_limit)
+    await node.cycles(APPLY_LATENCY + 1000)
+    after = await counters(node)
+    assert after["sync_accept"] == before["sync_accept"], "frame at the hop limit accepted"
+    assert after["sync_drop"] == before["sync_drop"], "frame at the hop limit counted as a drop"
+    cover_row(target.model.classify(0, frame_model(fields)))
+
+    # Three aborted attempts end in TX_FAIL
+    node.radio.plan(AttemptPlan(abort="first_byte"))
+    node.radio.plan(AttemptPlan(abort="time_field", start_delay=40))
+    node.radio.plan(AttemptPlan(abort="capture"))
+    attempts_before = len(node.radio.attempts)
+    fields, last, _ = await target.deliver(root, hop=0)
+    await node.cycles(APPLY_LATENCY + 3 * (BACKOFF_WINDOW + 200) + 2000)
+    attempts = node.radio.attempts[attempts_before:]
+    dut._log.info("attempts: %s", [(a.first_edge, a.plan.abort, a.aborted) for a in attempts])
+    assert len(attempts) == 1 + MAX_RETRIES, f"{len(attempts)} attempts, expected {1 + MAX_RETRIES}"
+    assert all(a.aborted for a in attempts)
+    irq_status = await node.read("IRQ_STATUS")
+    assert irq_status & irq_mask("TX_FAIL"), "no TX_FAIL after the last retry"
+    seen = await counters(node)
+    assert seen["cca_abort"] - before["cca_abort"] == 1 + MAX_RETRIES, f"CCA_ABORT {seen}"
+    for earlier, later in zip(attempts, attempts[1:]):
+        gap = later.first_edge - earlier.end_edge
+        assert 0 < gap <= BACKOFF_WINDOW + 64, f"retry after {gap} cycles"
+
+    # One abort, then the retry completes once
+    node.radio.plan(AttemptPlan(abort="capture"))
+    frames_before = len(node.radio.frames)
+    fields, _, _ = await target.deliver(root, hop=0)
+    await node.cycles(APPLY_LATENCY + 2 * (BACKOFF_WINDOW + 200) + 2000)
+    sent = [decode(frame, template_for(cfg.node_id)) for frame in node.radio.frames[frames_before:]]
+    assert [(f.seq, f.hop) for f in sent] == [(fields.seq, 1)], f"relays {sent}"
+    await target.check_counters("end")
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_timeout_promotion_demotion(dut):
+    env = await start_env(dut, 61, [12.0, -48.0, 77.0],
+                          watchdog_cycles=2 * ROOT_TIMEOUT + 40 * SYNC_PERIOD)
+    configs = [flood_config(0x0009, eligible=True), flood_config(0x0004, eligible=True),
+               flood_config(0x0010, eligible=False)]
+    env.air.connect(0, 1)
+    env.air.connect(0, 2)
+    await configure_all(env, configs)
+    watch = RoleWatch(env)
+    monitors = [Monotonic(env, i, spacing=5000) for i in range(3)]
+
+    # Node 0 elects itself, then node 2 follows it
+    await enable_all(env, configs, [0, 2])
+    await wait_for(env.nodes[0], lambda s: s.role == Role.ROOT, ROOT_TIMEOUT + 2 * BACKOFF_WINDOW + 4000,
+                   step=1000, what="election")
+    await wait_for(env.nodes[2], lambda s: s.locked, 4 * SYNC_PERIOD, what="lock of node 2")
+
+    # Node 1 (lower ID) joins, follows for eight points, then promotes itself
+    await env.nodes[1].enable(root_eligible=True)
+    first = await wait_for(env.nodes[1], lambda s: s.role == Role.FOLLOWER, 2 * SYNC_PERIOD,
+                           step=500, what="adoption by node 1")
+    assert first.root == configs[0].node_id
+    promoted = await wait_for(env.nodes[1], lambda s: s.role == Role.ROOT, 12 * SYNC_PERIOD,
+                              step=2000, what="promotion of node 1")
+    accepted = (await counters(env.nodes[1]))["sync_accept"]
+    dut._log.info("node 1 promoted after %d accepted syncs: %s", accepted, promoted)
+    assert accepted == POINTS_TO_PROMOTE, (
+        f"promotion after {accepted} points, expected {POINTS_TO_PROMOTE}")
+    newest = [f for fr, f in sync_frames(env, configs, tx=0) if f.hop == 0][-1]
+    await wait_ticks(env, 2000, node=1)
+    own = [f for fr, f in sync_frames(env, configs, tx=1) if f.root == configs[1].node_id]
+    assert own, "no sync from the promoted node"
+    fields = own[0]
+    assert (fields.root, fields.hop) == (configs[1].node_id, 0)
+    assert fields.seq == (newest.seq + 1) & 0xFFFF, f"first sync seq {fields.seq}, newest {newest.seq}"
+
+    # Check that node 0 demotes itself and node 2 follows the new root
+    await wait_for(env.nodes[0], lambda s: s.role == Role.FOLLOWER and s.root == configs[1].node_id,
+                   2 * SYNC_PERIOD, step=500, what="demotion of node 0")
+    await wait_for(env.nodes[2], lambda s: s.root == configs[1].node_id and s.hop == 2,
+                   3 * SYNC_PERIOD, step=1000, what="node 2 under the new root")
+    await wait_ticks(env, 3 * SYNC_PERIOD)
+    for i in (0, 2):
+        state = await status(env.nodes[i])
+        assert state.in_sync, f"node {i} out of sync after the takeover: {state}"
+
+    # Silence node 1 so that node 0 times out into root and node 2 follows it
+    env.air.disconnect(0, 1)
+    silent_from = env.nodes[0].current_edge
+    state = await wait_for(env.nodes[0], lambda s: s.role == Role.ROOT, ROOT_TIMEOUT + 2 * SYNC_PERIOD,
+                           step=1000, what="timeout promotion of node 0")
+    waited = env.nodes[0].current_edge - silent_from
+    assert waited >= ROOT_TIMEOUT - SYNC_PERIOD, f"node 0 took over after only {waited} cycles"
+
+    # Check that the new root continues after the newest sequence it accepted
+    heard = [fields.seq for frame, fields in sync_frames(env, configs, tx=1)
+             if fields.hop == 0 and any(receiver == 0 for receiver, _, _ in frame.deliveries)]
+    await wait_ticks(env, 2000)
+    own = [fields.seq for frame, fields in sync_frames(env, configs, tx=0, since_edge=silent_from)
+           if fields.root == configs[0].node_id]
+    assert own and own[0] == (max(heard) + 1) & 0xFFFF, (
+        f"first sync after the timeout carries {own[:1]}, newest accepted {max(heard)}")
+    await wait_for(env.nodes[2], lambda s: s.root == configs[0].node_id and s.hop == 1,
+                   2 * SYNC_PERIOD, step=1000, what="node 2 under node 0")
+
+    # Silence node 0 so that node 2 (not eligible) falls back to unsynced
+    env.air.disconnect(0, 2)
+    await wait_for(env.nodes[2], lambda s: s.role == Role.UNSYNCED, ROOT_TIMEOUT + 2 * SYNC_PERIOD,
+                   step=2000, what="node 2 unsynced")
+    await wait_ticks(env, 2 * watch.spacing)
+    watch.stop()
+    for monitor in monitors:
+        monitor.stop()
+    check_one_relay_per_sequence(env, configs)
+    dut._log.info("role transitions: %s", watch.transitions)
+    report_coverage(dut)
+
+
+async def converge(env, followers, limit):
+    for i in followers:
+        await wait_for(env.nodes[i], lambda s: s.locked and s.in_sync, limit, step=2000,
+                       what="lock")
+
+
+@cocotb.test(**TIMEOUT)
+async def test_single_hop_accuracy(dut):
+    ppm = [190.0, -195.0]
+    env = await start_env(dut, 71, ppm, watchdog_cycles=ROOT_TIMEOUT + 40 * SYNC_PERIOD)
+    configs = [flood_config(0x0001, eligible=True), flood_config(0x0002)]
+    line(env, 2)
+    await configure_all(env, configs)
+    await enable_all(env, configs)
+    await converge(env, [1], ROOT_TIMEOUT + 8 * SYNC_PERIOD)
+    await wait_ticks(env, 8 * SYNC_PERIOD)
+
+    # Sample both nodes at 64 instants
+    snaps = await snapshot_pairs(env, 0, 1, SAMPLES, SAMPLE_SPACING)
+    errors = compare_snapshots(*snaps)
+    mean_abs = sum(abs(e) for e in errors) / len(errors)
+    mean_signed = sum(errors) / len(errors)
+    dut._log.info("ACCURACY single_hop mean_abs_ns=%.3f mean_signed_ns=%.3f max_abs_ns=%.3f "
+                  "samples=%d ppm=%s", mean_abs, mean_signed, max(abs(e) for e in errors),
+                  len(errors), ppm)
+
+    # Program compare channel 0 of both nodes to one network time
+    outputs = [Outputs(node) for node in env.nodes]
+    before = [await node.snapshot() for node in env.nodes]
+    compare = int(nt_ticks(before[0])) + 2000
+    for node in env.nodes:
+        await node.configure(PULSE_WIDTH=8, CMP0_PERIOD=0, CMP0_LO=compare & 0xFFFFFFFF,
+                             CMP0_HI=compare >> 32, CMP_CTRL=1)
+    await wait_ticks(env, 3000)
+    after = [await node.snapshot() for node in env.nodes]
+    rises = [out.pulse_rises for out in outputs]
+    assert all(len(r) == 1 for r in rises), f"pulse rises {rises}"
+
+    # Check each fire edge against the nearest-edge rule on interpolated network time.
+    # The pulse is first seen high in the cycle after the edge that fired.
+    for i, node in enumerate(env.nodes):
+        fire = rises[i][0] - 1
+        for edge, fires in ((fire, True), (fire - 1, False)):
+            nt = interpolate_nt([before[i], after[i]], node.edge_time(edge))
+            assert compare_fires(int(nt * (1 << 40)), compare) == fires, (
+                f"node {i}: pulse from edge {fire}, NT {float(nt):.4f} at edge {edge}, C {compare}")
+    times = [env.nodes[i].edge_time(rises[i][0] - 1) for i in range(2)]
+    skew_ticks = abs(times[1] - times[0]) / env.nodes[0].tick_fs
+    dut._log.info("ACCURACY pulse skew_ns=%.3f", skew_ticks * TICK_NS)
+    assert mean_abs < SINGLE_HOP_MEAN_ABS_NS, f"mean |error| {mean_abs:.2f} ns"
+    assert abs(mean_signed) < SINGLE_HOP_MEAN_SIGNED_NS, f"mean error {mean_signed:.2f} ns"
+    assert skew_ticks <= PULSE_SKEW_TICKS, f"pulse skew {skew_ticks:.2f} ticks"
+    await replay_counters(env, configs, dut._log)
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_four_hop_chain(dut):
+    ppm = [0.0, 150.0, -180.0, 90.0, -60.0]
+    env = await start_env(dut, 81, ppm, watchdog_cycles=ROOT_TIMEOUT + 50 * SYNC_PERIOD)
+    configs = [flood_config(0x0001, eligible=True)] + [flood_config(0x0010 + i) for i in range(1, 5)]
+    line(env, 5)
+    await configure_all(env, configs)
+    await enable_all(env, configs)
+    links = [[abs(i - j) == 1 for j in range(5)] for i in range(5)]
+    hops = NetworkModel(configs, links).reached(0)
+    await converge(env, range(1, 5), ROOT_TIMEOUT + 20 * SYNC_PERIOD)
+    await wait_ticks(env, 4 * SYNC_PERIOD)
+    for i, node in enumerate(env.nodes):
+        state = await status(node)
+        assert state.hop == hops[i] and state.root == configs[0].node_id, f"node {i}: {state}"
+
+    # Sample the root and hop 4
+    snaps = await snapshot_pairs(env, 0, 4, SAMPLES, SAMPLE_SPACING)
+    errors = compare_snapshots(*snaps)
+    mean_abs = sum(abs(e) for e in errors) / len(errors)
+    worst = max(abs(e) for e in errors)
+    dut._log.info("ACCURACY hop_four mean_abs_ns=%.3f mean_signed_ns=%.3f max_abs_ns=%.3f",
+                  mean_abs, sum(errors) / len(errors), worst)
+    check_one_relay_per_sequence(env, configs)
+    check_relays_after_fit(env, configs, dut._log)
+    await replay_counters(env, configs, dut._log)
+    assert worst < HOP_FOUR_NS, f"hop-4 error up to {worst:.1f} ns"
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_counter_wrap(dut):
+    env = await start_env(dut, 91, [-25.0, 66.0], watchdog_cycles=ROOT_TIMEOUT + 40 * SYNC_PERIOD)
+    configs = [flood_config(0x0001, eligible=True), flood_config(0x0002)]
+    line(env, 2)
+    await configure_all(env, configs)
+
+    # Preset both counters so the follower wraps inside its regression window
+    presets = [(1 << 48) - ROOT_TIMEOUT - 9 * SYNC_PERIOD, (1 << 48) - ROOT_TIMEOUT - 5 * SYNC_PERIOD]
+    for node, preset in zip(env.nodes, presets):
+        await node.write("PRESET_LO", preset & 0xFFFFFFFF)
+        await node.write("PRESET_HI", preset >> 32)
+    snaps = [await node.snapshot() for node in env.nodes]
+    for snap, preset in zip(snaps, presets):
+        assert 0 <= (snap.local - preset) & LOCAL_MASK < 1000, f"preset not loaded: {snap.local:#x}"
+    monitor = Monotonic(env, 1, spacing=4000)
+    await enable_all(env, configs)
+    await converge(env, [1], ROOT_TIMEOUT + 8 * SYNC_PERIOD)
+
+    # Run through the wrap of both counters
+    while True:
+        snap = await env.nodes[0].snapshot()
+        if snap.local < (1 << 40):
+            break
+        await wait_ticks(env, SYNC_PERIOD)
+    await wait_ticks(env, 4 * SYNC_PERIOD)
+    state = await status(env.nodes[1])
+    assert state.locked and state.in_sync and state.points >= 4, f"after the wrap: {state}"
+    snaps = await snapshot_pairs(env, 0, 1, 16, 400)
+    errors = compare_snapshots(*snaps)
+    worst = max(abs(e) for e in errors)
+    dut._log.info("after the counter wrap: worst error %.2f ns, local %#x and %#x", worst,
+                  snaps[0][-1].local, snaps[1][-1].local)
+    assert worst < SINGLE_HOP_MEAN_ABS_NS * 2, f"error {worst:.1f} ns across the wrap"
+    irq_status = await env.nodes[1].read("IRQ_STATUS")
+    assert not irq_status & irq_mask("PHASE_ALARM"), "phase alarm across the wrap"
+    monitor.stop()
+    await replay_counters(env, configs, dut._log)
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_root_reboot_and_merge(dut):
+    env = await start_env(dut, 101, [30.0, -90.0, 110.0, -20.0],
+                          watchdog_cycles=4 * ROOT_TIMEOUT + 60 * SYNC_PERIOD)
+    configs = [flood_config(0x0003, eligible=True), flood_config(0x0008),
+               flood_config(0x0002, eligible=True), flood_config(0x0009)]
+    env.air.connect(0, 1)
+    env.air.connect(2, 3)
+    await configure_all(env, configs, irq_enable=irq_mask("PHASE_ALARM"))
+    await enable_all(env, configs, [0, 1])
+    hosts = [PhaseAlarmHost(node).start() for node in env.nodes]
+    monitors = [Monotonic(env, i, spacing=4000, host=hosts[i]) for i in range(4)]
+    await wait_for(env.nodes[1], lambda s: s.locked and s.in_sync, ROOT_TIMEOUT + 8 * SYNC_PERIOD,
+                   step=2000, what="lock of mesh A")
+
+    # Reboot the root of mesh A, whose network time restarts near zero
+    await wait_ticks(env, 2 * SYNC_PERIOD)
+    dut._log.info("rebooting node 0")
+    reboot_fs = env.nodes[0].edge_time(env.nodes[0].last_edge())
+    monitors[0].stop()
+    await env.nodes[0].reset()
+    monitors[0] = Monotonic(env, 0, spacing=4000, host=hosts[0])
+    await configure(env.nodes[0], configs[0], irq_enable=irq_mask("PHASE_ALARM"))
+    await env.nodes[0].enable(root_eligible=True)
+    await wait_for(env.nodes[1], lambda s: s.role == Role.FOLLOWER and s.locked and s.in_sync
+                   and hosts[1].relocks > 0, 2 * ROOT_TIMEOUT + 12 * SYNC_PERIOD, step=2000,
+                   what="node 1 relocked to the rebooted root")
+    snaps = await snapshot_pairs(env, 0, 1, 8, 400)
+    worst = max(abs(e) for e in compare_snapshots(*snaps))
+    dut._log.info("after the reboot: %d relocks, error %.2f ns", hosts[1].relocks, worst)
+    assert worst < SINGLE_HOP_MEAN_ABS_NS * 2
+    cover_fit("alarm")
+
+    # Start mesh B now so its network time is far from mesh A's
+    await enable_all(env, configs, [2, 3])
+    await wait_for(env.nodes[3], lambda s: s.locked and s.in_sync, ROOT_TIMEOUT + 8 * SYNC_PERIOD,
+                   step=2000, what="lock of mesh B")
+    nt = [nt_ticks(await env.nodes[i].snapshot()) for i in (0, 2)]
+    gap = float(nt[0] - nt[1])
+    dut._log.info("mesh A and B differ by %.0f ticks before the merge", gap)
+
+    # Predict which nodes must raise the alarm when they adopt node 2
+    alarm_expected = {}
+    for i in (0, 1, 3):
+        timebase = TimebaseModel(phase_alarm=80)
+        timebase.locked = True
+        timebase.apply(0 if i == 3 else -gap, points=1)
+        alarm_expected[i] = "PHASE_ALARM" in timebase.irq
+    relocks_before = {i: hosts[i].relocks for i in (0, 1, 3)}
+
+    # Merge the meshes, after which node 2 (lowest ID) must be the only root
+    env.air.connect(1, 3)
+    env.air.connect(0, 2)
+    for i in (0, 1, 3):
+        await wait_for(env.nodes[i], lambda s: s.role == Role.FOLLOWER and s.root == 0x0002,
+                       2 * ROOT_TIMEOUT + 12 * SYNC_PERIOD, step=2000,
+                       what="adoption of node 2")
+    await wait_ticks(env, 4 * SYNC_PERIOD)
+    for i in (0, 1, 3):
+        await wait_for(env.nodes[i], lambda s: s.locked and s.in_sync, 4 * SYNC_PERIOD,
+                       step=2000, what="in sync under node 2")
+        relocked = hosts[i].relocks > relocks_before[i]
+        assert relocked == alarm_expected[i], (
+            f"node {i}: relocked {relocked}, model expects an alarm {alarm_expected[i]}")
+    for i in (0, 1, 3):
+        snaps = await snapshot_pairs(env, 2, i, 8, 400)
+        worst = max(abs(e) for e in compare_snapshots(*snaps))
+        dut._log.info("after the merge: node %d error %.2f ns, relocks %d", i, worst, hosts[i].relocks)
+        assert worst < HOP_FOUR_NS, f"node {i} error {worst:.1f} ns after the merge"
+    for monitor in monitors:
+        monitor.stop()
+    check_one_relay_per_sequence(env, configs, restarts=[reboot_fs])
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_back_to_back_syncs(dut):
+    """Frames closer than the fit latency: only the newest fit applies, at its own instant."""
+    env, cfg, node, mapping = await directed_setup(dut, 111, irq_names=("TIME_STEP", "LOCK"))
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    outputs = Outputs(node)
+    root = VirtualRoot(env, 0x0003, offset_ticks=-5000)
+
+    # Pairs of frames 600 cycles apart, unlocked
+    _, first_last, _ = await target.deliver(root)
+    await node.cycles(600)
+    _, second_last, _ = await target.deliver(root)
+    stale = apply_edge(mapping, first_last)
+    fresh = apply_edge(mapping, second_last)
+    await node.wait_edge(fresh + 10)
+    dut._log.info("irq rises %s, stale apply %d, fresh apply %d", outputs.irq_rises, stale, fresh)
+    dut._log.info("FIT_LATENCY newest point to TIME_STEP irq: %d cycles, expected %d",
+                  outputs.irq_rises[-1] - second_last if outputs.irq_rises else -1,
+                  APPLY_LATENCY + 1)
+    findings.event_at(outputs.irq_rises, fresh, "TIME_STEP and LOCK of the newest point")
+    current = await status(node)
+    assert current.locked and current.points == 2, f"{current}"
+    cover_fit("step_lock")
+
+    # Check that the applied time matches the sender without lateness
+    snap = await node.snapshot()
+    error = sender_error(snap, root)
+    dut._log.info("network time error after the back-to-back pair: %.3f ticks", float(error))
+    assert abs(error) < Fraction(1, 2), f"error {float(error):.3f} ticks after apply"
+
+    # A train at the short sync period keeps the node in sync
+    await clear_irq(node, "TIME_STEP", "LOCK")
+    for _ in range(10):
+        await node.cycles(SHORT_SYNC_PERIOD - 40)
+        await target.deliver(root)
+    await node.cycles(APPLY_LATENCY + 100)
+    current = await status(node)
+    phase_err = await node.read("PHASE_ERR")
+    snap = await node.snapshot()
+    error = sender_error(snap, root)
+    dut._log.info("after the short-period train: %s, PHASE_ERR %d/64, error %.3f ticks", current,
+                  phase_err if phase_err < 1 << 31 else phase_err - (1 << 32), float(error))
+    assert current.in_sync and current.points == 8, f"{current}"
+    assert abs(error) < Fraction(1, 2)
+    check = await node.read("IRQ_STATUS")
+    assert not check & irq_mask("TIME_STEP"), "a locked node stepped"
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+
+@cocotb.test(**TIMEOUT)
+async def test_lock_from_second_point(dut):
+    """The first fit steps but leaves the node unlocked; the second locks; the step disarms compares."""
+    env, cfg, node, mapping = await directed_setup(dut, 121, ppm=88.0,
+                                                   irq_names=("TIME_STEP", "LOCK"))
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    outputs = Outputs(node)
+    root = VirtualRoot(env, 0x0003, offset_ticks=123_456)
+
+    # Arm both compare channels far ahead
+    far = 1 << 40
+    await node.configure(CMP0_LO=far & 0xFFFFFFFF, CMP0_HI=far >> 32, CMP1_LO=far & 0xFFFFFFFF,
+                         CMP1_HI=far >> 32, CMP_CTRL=3)
+    assert await node.read("CMP_CTRL") & 3 == 3
+
+    # First point: step, no lock, no relay
+    fields, last, _ = await target.deliver(root)
+    stamp = target.stamp(root)
+    first_apply = apply_edge(mapping, last)
+
+    # Check the RX stamp against the edge mapping used for the apply instant
+    stamp_lo = await node.read("STAMP_LO")
+    stamp_hi = await node.read("STAMP_HI")
+    queued = ((stamp_hi & 0x3FFFFF) << 32) | stamp_lo
+    assert stamp_hi >> 31, "no stamp for the first frame"
+    assert queued == stamp, f"RX stamp {queued:#x}, expected {stamp:#x} from the SFD edge"
+
+    # Read NT_LO in the apply cycle, which must already hold the target
+    await node.wait_edge(first_apply - 2)
+    async with node.lock:
+        nt_lo, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
+    target_nt = fields.time - stamp * 1024 + mapping.local(first_apply) * (1 << 16)
+    findings.expect(nt_lo == target_nt & 0xFFFFFFFF,
+                    f"NT_LO in the apply cycle {nt_lo:#010x}, target {target_nt & 0xFFFFFFFF:#010x}")
+    await node.wait_edge(first_apply + 10)
+
+    # Check the stepped time exactly, NT = T - x + local at the reset rate of 0
+    snap = await node.snapshot()
+    expected = (fields.time - stamp * 1024 + snap.local * (1 << 16)) & AIR_MASK
+    error = ((snap.nt - expected + (1 << 63)) & AIR_MASK) - (1 << 63)
+    dut._log.info("first step: NT %#x, expected T - x + local = %#x, error %.5f ticks", snap.nt,
+                  expected, error / (1 << 16))
+    irq_status = await node.read("IRQ_STATUS")
+    current = await status(node)
+    assert abs(error) < 2, f"first step off by {error / (1 << 16):.5f} ticks"
+    dut._log.info("FIT_LATENCY last byte to TIME_STEP irq: %d cycles, expected %d",
+                  outputs.irq_rises[0] - last if outputs.irq_rises else -1, APPLY_LATENCY + 1)
+    findings.event_at(outputs.irq_rises, first_apply, "TIME_STEP of the first point")
+    assert irq_status & irq_mask("TIME_STEP") and not irq_status & irq_mask("LOCK")
+    assert not current.locked and not current.in_sync, f"one point locked the node: {current}"
+    assert await node.read("CMP_CTRL") & 3 == 0, "a step left a compare channel armed"
+    cover_fit("step_unlocked")
+    snap = await node.snapshot()
+    error = sender_error(snap, root)
+    assert abs(error) < 1, f"first step missed by {float(error):.3f} ticks"
+    await clear_irq(node, "TIME_STEP")
+    outputs.irq_rises.clear()
+    await node.cycles(SYNC_PERIOD)
+    assert not node.radio.attempts, "relay before lock"
+
+    # Second point: step again and lock
+    await node.configure(CMP_CTRL=3)
+    _, last, _ = await target.deliver(root)
+    second_apply = apply_edge(mapping, last)
+    await node.wait_edge(second_apply + 10)
+    irq_status = await node.read("IRQ_STATUS")
+    current = await status(node)
+    findings.event_at(outputs.irq_rises, second_apply, "TIME_STEP and LOCK of the second point")
+    assert irq_status & irq_mask("TIME_STEP", "LOCK") == irq_mask("TIME_STEP", "LOCK")
+    assert current.locked and current.in_sync, f"{current}"
+    assert await node.read("CMP_CTRL") & 3 == 0, "the locking step left a channel armed"
+    cover_fit("step_lock")
+
+    # The relay of the second sequence follows the lock; the first never goes out
+    await node.cycles(BACKOFF_WINDOW + 1000)
+    relays = [decode(frame, template_for(cfg.node_id)) for frame in node.radio.frames]
+    assert [f.seq for f in relays] == [2], f"relays {[(f.seq, f.hop) for f in relays]}"
+
+    # Check that the third point slews without a step
+    await clear_irq(node, "TIME_STEP", "LOCK")
+    await node.configure(CMP_CTRL=3)
+    await node.cycles(SYNC_PERIOD)
+    _, last, _ = await target.deliver(root)
+    await node.wait_edge(apply_edge(mapping, last) + 10)
+    assert not await node.read("IRQ_STATUS") & irq_mask("TIME_STEP"), "locked node stepped"
+    assert await node.read("CMP_CTRL") & 3 == 3, "a slewing fit disarmed the compares"
+    cover_fit("slew")
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
