@@ -367,6 +367,9 @@ instant A in local time and the target network time at that instant. The
 timebase holds one pending fit. A newer fit replaces it, and a pending fit
 whose epoch is no longer the current epoch is dropped. A fit that arrives
 in the cycle in which the pending fit applies becomes the new pending fit.
+A fit whose apply instant comes before a newer fit arrives is applied, so
+points closer together than the fit delay but more than the fit time apart
+are applied one after the other.
 
 In the cycle in which the local counter reads A, the rate is loaded and the
 phase error e = target − NT is taken, with NT the network time of that
@@ -526,11 +529,15 @@ The root requests a sync every SYNC_PERIOD ticks with the next sequence,
 hop 0 and no backoff. A sync not yet sent when the next period starts is
 replaced by the new one.
 
-An accepted or adopted sync schedules a relay with hop + 1 if hop + 1 is
-below HOP_LIMIT. The relay goes out after a backoff of (LFSR draw masked to
-BACKOFF_EXP bits) × BACKOFF_UNIT ticks. Its request is released only when
-the backoff has expired, the fit of its own point has been applied by the
-timebase, and the node is in sync. A relay whose fit is dropped, or whose
+An accepted or adopted sync schedules a relay with the frame's hop + 1 and
+its correction, if hop + 1 is below HOP_LIMIT. A later parent switch does
+not change a pending relay. The relay waits until the timebase has applied
+the fit of its own point, and then for a backoff of (LFSR draw masked to
+BACKOFF_EXP bits) × BACKOFF_UNIT ticks counted from that cycle. The backoff
+starts at the fit because every node applies its fit a fixed time after
+the frame, so a backoff counted from the frame would end before the fit and
+sibling relays would leave in the same cycle. The request is released when
+the backoff has expired and the node is in sync. A relay whose fit is dropped, or whose
 epoch ends, is dropped with it. A newer accepted sequence replaces a
 pending relay. If the older relay is already committed, it completes or
 aborts without retry, and the new one is requested after it ends.
@@ -549,8 +556,9 @@ HOP_LIMIT × (MAX_RETRIES + 1) × (2\ :sup:`BACKOFF_EXP` × BACKOFF_UNIT +
 the duration of a sync frame). A shorter timeout lets a node time out and
 readopt the root while copies of an older sequence are still on the air.
 
-A CCA abort retries the same frame after a new backoff. A relay retry waits
-again for in-sync status, and a root sync retry waits only for its backoff.
+A CCA abort retries the same frame after a new backoff counted from the
+abort. A relay retry waits again for in-sync status, and a root sync retry
+waits only for its backoff.
 After MAX_RETRIES retries the frame is dropped and TX_FAIL is raised. At
 most one relay per sequence completes. A BACKOFF_UNIT of zero counts as one
 tick.
@@ -637,7 +645,8 @@ address not listed gives PSLVERR and reads zero.
      - RO
      - 0
      - 0 LOCKED, 1 IN_SYNC, 3:2 ROLE (0 unsynced, 1 follower, 2 root),
-       7:4 TABLE_POINTS, 15:8 HOP, 31:16 ROOT_ID
+       7:4 TABLE_POINTS, 15:8 HOP (parent's hop + 1 as follower, 0
+       otherwise), 31:16 ROOT_ID
    * - 0x014
      - IRQ_STATUS
      - W1C
