@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written, by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review added cases C1 to
-C5. Each row gives the failing case as it stood in the plan, its severity,
+C5, and model checking of the flood protocol and the fit pipeline added M1
+to M5. Each row gives the failing case as it stood in the plan, its severity,
 the fix taken in the specification or the reason for none, and the test or
 run that covers it.
 
@@ -137,3 +138,43 @@ run that covers it.
      - Every step disarms both compare channels and raises TIME_STEP, so
        software re-arms them in the new time.
      - test_network: step disarms compare channels
+   * - M1
+     - A node is root, loses the role to a lower ID, and is elected again.
+       Its first sync repeats a sequence its followers already accepted,
+       so they drop it as old until they time out.
+     - medium
+     - A new root continues from the newer of the newest accepted
+       sequence and the last one it sent itself.
+     - model/flood_msgs.m; flood smoke test of three root tenures
+   * - M2
+     - A follower's fit applies with a phase error above PHASE_ALARM.
+       Its relay waits for in-sync status that only a newer point brings,
+       and hangs when none comes.
+     - medium
+     - A relay whose fit applies while the node is out of sync is
+       dropped.
+     - test_network: test_alarm_drops_relay
+   * - M3
+     - A node times out while copies of an older sequence are still on
+       the air, readopts the root from a late copy and relays a sequence
+       a second time.
+     - high
+     - The node remembers the root and sequence of its last committed
+       relay across epochs, and the timeout rule for ROOT_TIMEOUT is part
+       of the specification.
+     - test_network: test_no_repeat_after_timeout; flood checker
+   * - M4
+     - Eight points arrive within the fit delay and the 3-bit point id
+       comes round. An older pending fit with the same id applies and
+       releases the newest relay before its own fit.
+     - medium
+     - The point id is 8 bits, more than the frames that fit in the fit
+       delay.
+     - model/fit_pipeline.m
+   * - M5
+     - The relay backoff runs from the frame, but every relay also waits
+       for its fit a fixed 4,003 cycles later, so sibling relays leave in
+       the same cycle and collide at a shared neighbour.
+     - medium
+     - The backoff starts when the fit of the relay's point is applied.
+     - test_network: sibling relays
