@@ -142,7 +142,8 @@ TX frame
 
 cty_stamp offers the TX time in the capture cycle and cty_txins latches it
 there, so the time bytes can go out from the next cycle. RX and TX stamps
-share one adder. An RX SFD in the capture cycle delays the TX stamp write by
+share one adder, and the RX stamp is written in the cycle after the SFD. An
+RX SFD in the cycle before the capture delays the TX stamp write by
 a cycle, with the tick corrected.
 
 cty_txins takes a request only when idle and raises its valid in the next

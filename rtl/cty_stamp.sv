@@ -45,10 +45,10 @@ module cty_stamp
   typedef logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] age_matrix_t;
 
   // Queue entries
-  entry_state_e                entry_state_q   [QUEUE_DEPTH];
-  logic                        entry_tx_q      [QUEUE_DEPTH];
-  logic          [  TAG_W-1:0] entry_tag_q     [QUEUE_DEPTH];
-  stamp_t                      entry_stamp_q   [QUEUE_DEPTH];
+  entry_state_e                entry_state_q     [QUEUE_DEPTH];
+  logic                        entry_tx_q        [QUEUE_DEPTH];
+  logic          [  TAG_W-1:0] entry_tag_q       [QUEUE_DEPTH];
+  stamp_t                      entry_stamp_q     [QUEUE_DEPTH];
 
   // older_q[i][j], kept for i < j only, is set when entry i was allocated before entry j
   age_matrix_t                 older_q;
@@ -74,6 +74,9 @@ module cty_stamp
   logic          [  TAG_W-1:0] rx_tag_q;
   rx_start_t                   start_q;
   logic                        rx_take;
+  logic          [PHASE_W-1:0] rx_phase_q;
+  entry_mask_t                 rx_write_select_q;
+  logic                        rx_write;
 
   // TX capture
   logic                        tx_started_q;
@@ -139,15 +142,18 @@ module cty_stamp
   end
 
   // Compute the stamp to write
-  // The TX stamp is written in the capture cycle, where the local counter has
-  // reached the whole ticks of the latency, so only the fraction is added. An
-  // RX allocation in that cycle takes the adder, and the TX write then waits
-  // with the tick taken back by the negative count of cycles waited.
+  // The RX stamp is written in the cycle after the SFD from the registered
+  // phase, which keeps the radio inputs off the adder. The local counter has
+  // moved on by one tick then, so 64 is added to the phase before it is
+  // subtracted. The TX stamp is written in the capture cycle, where the local
+  // counter has reached the whole ticks of the latency, so only the fraction
+  // is added. An RX write in that cycle takes the adder, and the TX write then
+  // waits with the tick taken back by the negative count of cycles waited.
   always_comb begin
     stamp_base = {timebase_stamp_local, PHASE_W'(0)};
-    if (rx_take) begin
+    if (rx_write) begin
       stamp_operand = ~STAMP_W'(regs_stamp_cfg.rx_latency);
-      stamp_phase   = ~STAMP_W'(radio_stamp_phase);
+      stamp_phase   = ~STAMP_W'({1'b1, rx_phase_q});
     end else begin
       stamp_operand = {
         LOCAL_W'($signed(tx_deferred_q ? tx_count_q : '0)), regs_stamp_cfg.tx_latency[PHASE_W-1:0]
@@ -161,10 +167,10 @@ module cty_stamp
       (stamp_base[STAMP_W-2:0] & stamp_operand[STAMP_W-2:0]) |
       (stamp_base[STAMP_W-2:0] & stamp_phase[STAMP_W-2:0]) |
       (stamp_operand[STAMP_W-2:0] & stamp_phase[STAMP_W-2:0]),
-      rx_take
+      rx_write
     };
     write_stamp =
-        STAMP_W'(ripple_add(AIR_TIME_W'(partial_sum), AIR_TIME_W'(partial_carry), rx_take));
+        STAMP_W'(ripple_add(AIR_TIME_W'(partial_sum), AIR_TIME_W'(partial_carry), rx_write));
 
     tx_delay = regs_stamp_cfg.tx_latency[CAL_W-1:PHASE_W];
   end
@@ -174,11 +180,12 @@ module cty_stamp
   // over a tx_start in the same cycle.
   always_comb begin
     rx_take = radio_stamp_sfd && regs_stamp_enable;
+    rx_write = start_q.valid;
     abort_take = radio_stamp_cca_abort && txins_stamp_state.active && !tx_captured_q;
     tx_take = radio_stamp_tx_start && txins_stamp_state.active && !tx_started_q && !abort_take;
     tx_allocate = tx_take && regs_stamp_enable;
     capture = (tx_take && (tx_delay == '0)) || (tx_waiting_q && (tx_count_q == '0));
-    tx_write = ((capture && !abort_take) || tx_deferred_q) && !rx_take;
+    tx_write = ((capture && !abort_take) || tx_deferred_q) && !rx_write;
     radio_error = (radio_stamp_tx_start && !(txins_stamp_state.active && !tx_started_q)) ||
         (radio_stamp_cca_abort && !abort_take);
   end
@@ -225,7 +232,7 @@ module cty_stamp
       );
     tx_overwrite = tx_allocate && (tx_available == '0);
 
-    stamp_write  = rx_select | (tx_write ? (tx_select | pending_tx_mask) : '0);
+    stamp_write  = rx_write_select_q | (tx_write ? (tx_select | pending_tx_mask) : '0);
   end
 
   // Update entry states
@@ -259,7 +266,7 @@ module cty_stamp
     end
   end
 
-  // Write the RX stamp at allocation and the TX stamp at capture
+  // Write the RX stamp after allocation and the TX stamp at capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < QUEUE_DEPTH; i++) entry_stamp_q[i] <= '0;
@@ -298,6 +305,17 @@ module cty_stamp
     end
   end
 
+  // Hold the phase and the entry for the RX write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_phase_q        <= '0;
+      rx_write_select_q <= '0;
+    end else begin
+      if (rx_take) rx_phase_q <= radio_stamp_phase;
+      rx_write_select_q <= rx_select;
+    end
+  end
+
   // Count down to zero in the capture cycle, then below zero while the write waits
   always_comb begin
     tx_count_d = ripple_add(AIR_TIME_W'(tx_take ? tx_delay : tx_count_q), '1, 1'b0) [DELAY_W-1:0];
@@ -312,7 +330,7 @@ module cty_stamp
       tx_deferred_q <= 1'b0;
       tx_count_q    <= '0;
     end else begin
-      tx_deferred_q <= ((capture && !abort_take) || tx_deferred_q) && rx_take;
+      tx_deferred_q <= ((capture && !abort_take) || tx_deferred_q) && rx_write;
       if (!txins_stamp_state.active || abort_take) begin
         tx_started_q  <= 1'b0;
         tx_captured_q <= 1'b0;

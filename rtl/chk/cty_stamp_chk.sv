@@ -18,6 +18,8 @@ module cty_stamp_chk
     input logic   [QUEUE_DEPTH-1:0] head_select,
     input logic   [QUEUE_DEPTH-1:0] rx_select,
     input logic   [QUEUE_DEPTH-1:0] tx_select,
+    input logic   [QUEUE_DEPTH-1:0] rx_write_select,
+    input logic   [QUEUE_DEPTH-1:0] stamp_write,
     input logic   [      TAG_W-1:0] entry_tag_q      [QUEUE_DEPTH],
     input stamp_t                   entry_stamp_q    [QUEUE_DEPTH]
 );
@@ -76,6 +78,14 @@ module cty_stamp_chk
   a_alloc_distinct :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (rx_select & tx_select) == '0);
 
+  // Write the RX stamp into its own pending entry, one entry per cycle
+  a_rx_write_pending :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_stamp_enable |-> (rx_write_select & ~(pending_mask & ~pending_tx_mask)) == '0);
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(stamp_write));
+
   a_alloc_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ((rx_select | tx_select) & pending_mask & ~released) == '0);
@@ -100,7 +110,7 @@ module cty_stamp_chk
 
     a_rx_stamp_kept :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        pending_mask[i] && !pending_tx_mask[i] && !released[i] |=> $stable(
+        pending_mask[i] && !pending_tx_mask[i] && !released[i] && !rx_write_select[i] |=> $stable(
         stamps[i]
     ));
   end
@@ -127,6 +137,8 @@ bind cty_stamp cty_stamp_chk u_cty_stamp_chk (
     .head_select      (head_select),
     .rx_select        (rx_select),
     .tx_select        (tx_select),
+    .rx_write_select  (rx_write_select_q),
+    .stamp_write      (stamp_write),
     .entry_tag_q      (entry_tag_q),
     .entry_stamp_q    (entry_stamp_q)
 );
