@@ -223,7 +223,8 @@ its two FCS bytes.
 * The next SFD can come in the cycle after the last PSDU byte.
 * An SFD before the previous frame's byte count is complete truncates that
   frame, and it ends as an FCS failure. A byte in the same cycle as an SFD
-  still belongs to the previous frame.
+  still belongs to the previous frame, so an SFD that arrives with a
+  frame's last byte leaves that frame complete.
 * Bytes that do not follow an SFD are ignored. Bytes after the SFD and
   before a PHR-flagged byte are ignored. After the PHR, ``radio_tsu_rx_phr``
   is not looked at.
@@ -256,7 +257,7 @@ stable while valid is high and ready is low.
   N + floor(L\ :sub:`tx`/64)). In the cycle after it, ``tsu_radio_tx_valid``
   is low, and it stays low until a new attempt. The radio discards every
   byte it took. A cca_abort in the same cycle as tx_start wins, and the
-  tx_start is ignored.
+  tx_start is ignored and not counted.
 * The TSU holds ``tsu_radio_tx_valid`` low at the first byte of the time
   field until the TX time exists, that is from the cycle after the capture.
   The radio must therefore decide between tx_start and cca_abort without
@@ -330,7 +331,8 @@ The stamp queue has four entries. Each entry holds the direction, a 4-bit
 frame tag (RX frames are tagged by a counter that increments at every RX SFD
 taken) and the 54-bit stamp. An entry is free, pending or ready.
 
-* An RX SFD taken while enabled allocates a pending RX entry.
+* An RX SFD taken while enabled allocates a pending RX entry in the SFD
+  cycle.
 * A tx_start of a committed frame allocates a pending TX entry while
   enabled.
 * A good FCS makes the RX entry ready. An FCS failure or truncation frees
@@ -390,7 +392,9 @@ cycle.
 * PHASE_ERR holds e of the last applied fit, in 1/64 tick, saturated to 32
   bits.
 
-The node is in sync when it is locked and the last |e| was at most
+STATUS.IN_SYNC belongs to the timebase and STATUS.ROLE to the flood
+protocol, so a node that was just disabled reads ROLE unsynced while
+IN_SYNC can still be set. The node is in sync when it is locked and the last |e| was at most
 PHASE_ALARM ticks. A step counts as a phase error of zero for this test,
 because the network time then equals the target, while PHASE_ERR still
 shows the e that was stepped out. A slew starts 2 + SLEW_SHIFT cycles after
@@ -441,6 +445,9 @@ two ticks in one cycle, the test never misses C.
 * A fire of channel 0 drives ``tsu_pin_pulse`` high from the edge of the
   fire for PULSE_WIDTH cycles. A fire while the pulse is high restarts it. A
   width of zero gives no pulse.
+* A one-shot channel that is armed again by a CMP_CTRL write in its fire
+  cycle fires again in the next cycle, because its value has already been
+  reached.
 * A write of CMPn_LO or CMPn_HI in the cycle in which channel n fires is
   applied after the reload, so the written word replaces that word of the
   reloaded value. A write of CMP_CTRL in a fire cycle sets the armed bit to
