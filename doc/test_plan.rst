@@ -20,6 +20,9 @@ Benches
    * - ``dv/test_radio.py``
      - ``dv/tb/cty_tb_top.sv``, one or two nodes
      - APB host model, radio RX and TX models, air model
+   * - ``dv/test_collisions.py``
+     - ``dv/tb/cty_tb_top.sv``, two nodes
+     - as above, with a sync sender that sets exact time fields
    * - ``dv/test_network.py``
      - ``dv/tb/cty_tb_top.sv``, up to five nodes
      - as above, with a connectivity matrix, CCA busy, loss and a host
@@ -153,6 +156,37 @@ Network and accuracy
    * - test_lock_from_second_point
      - the first fit steps without lock, the second locks, a step disarms
        both compare channels (C1, C5)
+
+Requests that meet, interrupts and resets
+-----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_relock_meets_apply
+     - relock one cycle before, in and after the apply cycle
+   * - test_compare_write_meets_fire, test_cmp_ctrl_meets_fire
+     - compare value and CMP_CTRL writes in the fire cycle
+   * - test_pop_meets_full_allocation
+     - a pop around an allocation into a full queue
+   * - test_point_during_fit, test_fit_meets_apply
+     - a point during a fit, and a new fit in the apply cycle of the
+       pending one
+   * - test_abort_meets_start, test_sfd_meets_byte
+     - cca_abort with tx_start, an SFD with a byte
+   * - test_step_meets_arm
+     - a step and an arm write in one cycle
+   * - test_every_interrupt
+     - all eleven interrupt sources, with and without their enable
+   * - test_reset_during_fit, test_reset_during_relay_backoff
+     - reset while a fit runs, while a fit is pending, while a relay is in
+       backoff
+   * - test_enable_toggle_mid_traffic, test_relock_during_fit
+     - enable cleared and set mid-traffic, relock during a fit
+   * - test_compare_nearest_edge, test_compare_period_and_pulse
+     - nearest-edge firing, reload, one-shot, pulse width and restart
 
 Regression unit
 ---------------
