@@ -1,13 +1,8 @@
-"""Flood protocol and network-time tests of cty_tsu.
-
-The five-node harness is built once into build/floodtests/sim, and each
-cocotb test in dv/tests/test_network_cases.py runs in its own simulator
-process as one pytest test. Coverage of the runs is merged after each test
-into build/floodtests/coverage.yml.
-"""
+"""Flood protocol and network-time tests of cty_tsu."""
 
 import ast
 import fcntl
+import os
 import sys
 from pathlib import Path
 
@@ -56,13 +51,21 @@ def test_network(harness, testcase):
     assert failed == 0, f"{testcase} failed, see {test_dir}"
 
 
+def run_root():
+    """Folder of the run_* folders, which the runner moves into the build under CTY_BUILD_ROOT."""
+    if os.environ.get("CTY_BUILD_ROOT"):
+        return runner._build_root(BUILD / "sim")
+    return BUILD
+
+
 def merge_coverage():
     """Merge the coverage of every finished run; a lock keeps pytest workers apart."""
     from cocotb_coverage.coverage import merge_coverage as merge
 
-    files = [str(path) for path in BUILD.glob("run_*/coverage.yml")]
+    root = run_root()
+    files = [str(path) for path in root.glob("run_*/coverage.yml")]
     if not files:
         return
-    with open(BUILD / "coverage.lock", "w") as lock:
+    with open(root / "coverage.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        merge(lambda *args: None, str(BUILD / "coverage.yml"), *files)
+        merge(lambda *args: None, str(root / "coverage.yml"), *files)

@@ -119,7 +119,8 @@ class Relay:
     corr: int
     epoch: int
     point: int
-    backoff_until: int
+    backoff_until: int | None = None
+    backoff: int = 0
     fit_applied: bool = False
     committed: bool = False
     attempts: int = 0
@@ -231,6 +232,7 @@ class FloodNode:
         self.transitions = []
         self.decisions = []
         self.sent = []
+        self.backoffs = []
 
     # Derived state
     @property
@@ -258,6 +260,7 @@ class FloodNode:
         self.points_from_root = 0
         self.timebase.drop_stale(self.epoch)
         self.fit = None
+        self.queued_relay = None
         if self.relay and not self.relay.committed:
             self.relay = None
         self.irq.add("ROOT_CHANGE")
@@ -306,6 +309,13 @@ class FloodNode:
         self.seq = self.root_seq
         self.next_sync_at = now
         self.relay = None
+
+    def root_sync(self, now):
+        """Sequence of the next periodic root sync; the first one is taken by _become_root."""
+        self.root_seq = (self.root_seq + 1) % SEQ_MOD
+        self.seq = self.root_seq
+        self.next_sync_at = now + self.cfg.sync_period
+        return self.root_seq
 
     # Timers
     def deadline(self):
@@ -395,21 +405,23 @@ class FloodNode:
             self.irq.add("SYNC_ACCEPT")
             self.points_from_root += 1
             self.table_points = min(TABLE_DEPTH, self.table_points + 1)
-            self.point_id = (self.point_id + 1) & 7
+            self.point_id = (self.point_id + 1) & 0xFF
             apply_base = now if last_byte is None else last_byte
             self.fit = dict(apply_at=apply_base + APPLY_LATENCY, points=self.table_points,
                             epoch=self.epoch, point=self.point_id)
-            if (frame.hop + 1 >= self.cfg.hop_limit
-                    or (frame.root, frame.seq) == self.last_committed):
-                if self.relay and not self.relay.committed:
-                    self.relay = None
-            else:
+            if self.relay and not self.relay.committed:
+                self.relay = None
+            self.queued_relay = None
+            if (frame.hop + 1 < self.cfg.hop_limit
+                    and (frame.root, frame.seq) != self.last_committed):
                 decision.relay_hop = frame.hop + 1
-                backoff = self._draw()
                 relay = Relay(frame.root, frame.seq, frame.hop + 1,
                               (frame.corr + (self.cfg.hop_comp << 10)) % (1 << 32),
-                              self.epoch, self.point_id, now + backoff)
+                              self.epoch, self.point_id)
                 relay.apply_at = apply_base + APPLY_LATENCY
+
+                # Take the draw here although the backoff only starts at the fit, as before
+                relay.backoff = self._draw()
                 if self.relay and self.relay.committed:
                     self.queued_relay = relay
                 else:
@@ -422,13 +434,22 @@ class FloodNode:
         was_locked = self.timebase.locked
         outcome = self.timebase.apply(error_ticks, points)
         self.fit_events.append((now, outcome, was_locked, self.timebase.locked))
-        relay = self.relay
-        if relay and not relay.is_root_sync and point_id in (None, relay.point):
-            relay.fit_applied = True
+        for relay in (self.relay, self.queued_relay):
+            if relay is None or relay.is_root_sync or relay.committed:
+                continue
+            if point_id not in (None, relay.point):
+                continue
 
             # Drop a relay whose fit left the node out of sync, since nothing would release it
-            if not self.timebase.in_sync and not relay.committed:
-                self.relay = None
+            if not self.timebase.in_sync:
+                if relay is self.relay:
+                    self.relay = None
+                else:
+                    self.queued_relay = None
+                continue
+            relay.fit_applied = True
+            relay.backoff_until = now + relay.backoff
+            self.backoffs.append((relay.seq, now, relay.backoff_until))
         self._check_promotion(now)
 
     def commit(self, frame):
@@ -440,6 +461,10 @@ class FloodNode:
     def relock(self):
         self.timebase.relock()
 
+        # A root sets lock again in the next cycle
+        if self.role == Role.ROOT:
+            self.timebase.become_root()
+
     def fit_dropped(self, now):
         self.counters.fit_drop += 1
         self.irq.add("FIT_DROP")
@@ -449,22 +474,23 @@ class FloodNode:
     def relay_ready(self, now):
         """True when the pending relay's request may be released at now."""
         relay = self.relay
-        if relay is None or relay.committed:
+        if relay is None or relay.committed or relay.backoff_until is None:
             return False
-        return (local_diff(now, relay.backoff_until) >= 0 and relay.fit_applied
-                and self.timebase.in_sync)
+        if local_diff(now, relay.backoff_until) < 0:
+            return False
+        return relay.is_root_sync or self.timebase.in_sync
 
     def earliest_relay(self):
-        """Lower bound on the local time of the pending relay's request."""
+        """Local time at which the pending relay's backoff ends, or None before its fit."""
         if self.relay is None:
             return None
-        return max(self.relay.backoff_until, self.relay.apply_at)
+        return self.relay.backoff_until
 
     # Transmit outcomes
     def tx_done(self, now, frame):
         self.counters.tx_done += 1
         self.sent.append((now, frame))
-        if self.relay and self.relay.seq == frame.seq and not self.relay.is_root_sync:
+        if self.relay and self.relay.seq == frame.seq:
             self.relay = None
         if self.relay is None and self.queued_relay is not None:
             self.relay, self.queued_relay = self.queued_relay, None
@@ -473,6 +499,11 @@ class FloodNode:
         self.counters.cca_abort += 1
         if self.relay is None:
             return "none"
+
+        # Retire a committed relay that a newer sequence has replaced, without a retry
+        if self.queued_relay is not None:
+            self.relay, self.queued_relay = self.queued_relay, None
+            return "replaced"
         self.relay.attempts += 1
         self.relay.committed = False
         if self.relay.attempts > self.cfg.max_retries:
@@ -480,7 +511,14 @@ class FloodNode:
             self.irq.add("TX_FAIL")
             return "fail"
         self.relay.backoff_until = now + self._draw()
+        self.backoffs.append((self.relay.seq, now, self.relay.backoff_until))
         return "retry"
+
+    def start_root_sync(self, now, seq):
+        """A root sync request, released at once."""
+        self.relay = Relay(self.cfg.node_id, seq, 0, (self.cfg.hop_comp << 10) % (1 << 32),
+                           self.epoch, None, backoff_until=now, is_root_sync=True)
+        return self.relay
 
     def expected_status(self):
         return dict(role=int(self.role), root=self.root or 0, hop=self.hop,

@@ -18,6 +18,7 @@ from dv.model.flood import (  # noqa: E402
     POINTS_TO_PROMOTE,
     FloodConfig,
     FloodNode,
+    Lfsr,
     NetworkModel,
     Role,
     Row,
@@ -25,6 +26,7 @@ from dv.model.flood import (  # noqa: E402
     TimebaseModel,
     compare_fires,
     frame_ticks,
+    local_diff,
 )
 from dv.model.frames import SyncFields, Template, air_bytes, rx_verdict, with_fcs  # noqa: E402
 from dv.model.regmap import REGISTERS, irq_mask  # noqa: E402
@@ -55,6 +57,7 @@ SAMPLES = 64
 SAMPLE_SPACING = 100
 
 BACKOFF_WINDOW = ((1 << BACKOFF_EXP) - 1) * BACKOFF_UNIT
+TIMEBASE_IRQ_DELAY = 2
 TIMEOUT = {"timeout_time": 200, "timeout_unit": "ms"}
 
 
@@ -141,11 +144,12 @@ class Findings:
             self.items.append(text)
 
     def event_at(self, rises, apply, what):
-        """One irq rise for a fit applied at edge apply, seen in the next cycle."""
+        """One irq rise for a fit applied at edge apply, TIMEBASE_IRQ_DELAY cycles later."""
         assert len(rises) == 1, f"{what}: irq rises at {rises}, expected one after edge {apply}"
-        assert apply < rises[0] <= apply + 3, f"{what}: irq rise at {rises[0]}, fit at {apply}"
-        self.expect(rises[0] == apply + 1,
-                    f"{what}: irq rose {rises[0] - apply} cycles after the apply cycle, expected 1")
+        assert apply < rises[0] <= apply + 4, f"{what}: irq rise at {rises[0]}, fit at {apply}"
+        self.expect(rises[0] == apply + TIMEBASE_IRQ_DELAY,
+                    f"{what}: irq rose {rises[0] - apply} cycles after the apply cycle, "
+                    f"expected {TIMEBASE_IRQ_DELAY}")
 
     def done(self):
         assert not self.items, "; ".join(self.items)
@@ -170,9 +174,8 @@ def flood_config(node_id, eligible=False, **overrides):
 class Collisions:
     """Drops the later of two frames that overlap at one receiver, as a capturing receiver would.
 
-    The air model stops on two SFDs in one cycle at a receiver. Siblings relay in
-    the same cycle whenever the backoff is shorter than the fit latency, so this
-    adapter keeps mesh tests running.
+    The air model stops on two SFDs in one cycle at a receiver, and sibling relays
+    with equal backoff draws still leave in the same cycle.
     """
 
     def __init__(self, env, window=40):
@@ -332,20 +335,28 @@ def check_relays_after_fit(env, configs, log):
                      i, first.seq, rank + 1, first.root)
 
 
-async def replay_counters(env, configs, log):
+async def replay_counters(env, configs, log, enabled=None):
     """Replay every delivered sync frame through each node's model and compare the counters.
 
     Every link is cut first and frames in flight are let finish, so the air log is complete.
+    A corrupted delivery counts as an FCS error and every completed frame as TX_DONE.
+    Deliveries with their SFD at or before a node's edge in enabled are left out.
     """
+    enabled = enabled or {}
     for a, b in list(env.air.links):
         env.air.disconnect(a, b)
     await wait_ticks(env, 300)
+    models = []
     for i, node in enumerate(env.nodes):
         mapping = await local_map(node)
         arrivals = []
+        corrupted = 0
         for frame in env.air.frames:
             for receiver, sfd_edge, _ in frame.deliveries:
-                if receiver != i or frame.faults.get(i) is not None:
+                if receiver != i or sfd_edge <= enabled.get(i, -1):
+                    continue
+                if frame.faults.get(i) is not None:
+                    corrupted += 1
                     continue
                 fields = decode(frame, template_for(configs[frame.tx].node_id))
                 last = last_byte_edge(node, sfd_edge)
@@ -364,6 +375,14 @@ async def replay_counters(env, configs, log):
         rows = Counter(decision.row.value for _, _, decision in model.decisions)
         log.info("node %d: SYNC_ACCEPT, SYNC_DROP %s, model %s, rows %s", i, got, wanted, dict(rows))
         assert got == wanted, f"node {i}: SYNC_ACCEPT, SYNC_DROP {got}, model {wanted}"
+        sent = sum(1 for frame in env.air.frames if frame.tx == i)
+        aborts = sum(1 for attempt in node.radio.attempts if attempt.aborted)
+        got = (seen["fcs_error"], seen["tx_done"], seen["cca_abort"])
+        wanted = (corrupted, sent, aborts)
+        log.info("node %d: FCS_ERROR, TX_DONE, CCA_ABORT %s, air log %s", i, got, wanted)
+        assert got == wanted, f"node {i}: FCS_ERROR, TX_DONE, CCA_ABORT {got}, air log {wanted}"
+        models.append(model)
+    return models
 
 
 # Time measurement
@@ -571,6 +590,16 @@ class DirectedNode:
     def now_local(self):
         return self.map.local(self.node.current_edge)
 
+    def release(self, seq):
+        """Local time at which the model ends the backoff of the newest relay of seq."""
+        ends = [end for relay_seq, _, end in self.model.backoffs if relay_seq == seq]
+        return ends[-1] if ends else None
+
+    def pending_backoff(self):
+        """Backoff in ticks of the model's pending relay, 0 without one."""
+        relay = self.model.relay
+        return relay.backoff if relay is not None and not relay.committed else 0
+
     async def relock(self):
         await self.node.relock()
         self.model.advance(self.now_local())
@@ -590,10 +619,6 @@ class DirectedNode:
         seen = dict(role=current.role, root=current.root, hop=current.hop,
                     table_points=current.points, locked=current.locked)
         wanted = {key: expected[key] for key in seen}
-
-        # Leave out the hop of an unsynced node, which the specification leaves open
-        if expected["role"] == Role.UNSYNCED:
-            del seen["hop"], wanted["hop"]
         assert seen == wanted, f"{what}: STATUS {seen}, model {wanted}"
         return current
 
@@ -614,14 +639,103 @@ async def clear_irq(node, *names):
     await node.write("IRQ_STATUS", irq_mask(*names))
 
 
-async def directed_setup(dut, seed, ppm=-35.0, irq_names=("TIME_STEP",), **registers):
+async def directed_setup(dut, seed, ppm=-35.0, irq_names=("TIME_STEP",), node_id=0x40,
+                         eligible=False, **registers):
     env = await start_env(dut, seed, [ppm], watchdog_cycles=600_000)
-    cfg = flood_config(0x40, eligible=False)
+    cfg = flood_config(node_id, eligible=eligible)
     node = env.nodes[0]
     await configure(node, cfg, irq_enable=irq_mask(*irq_names), **registers)
-    await node.enable(root_eligible=False)
+    await node.enable(root_eligible=eligible)
     mapping = await local_map(node)
     return env, cfg, node, mapping
+
+
+async def next_attempt(node, count, limit):
+    """The TX attempt after the first count ones, or None if none is offered within limit cycles."""
+    for _ in range(limit):
+        if len(node.radio.attempts) > count:
+            return node.radio.attempts[count]
+        await node.cycles(1)
+    return None
+
+
+class TxFollower:
+    """Feeds a directed node's TX attempts to its model.
+
+    For every attempt it records the first valid edge minus the model's release
+    of that request, in local ticks. A relay is released at the end of the backoff
+    that starts at its fit, a retry at the end of the backoff that starts at the
+    abort, and the first sync of a new root in the cycle in which it becomes root.
+    """
+
+    def __init__(self, target):
+        self.target = target
+        self.offsets = []
+        self.open = []
+        self.seen = len(target.node.radio.attempts)
+        self.task = cocotb.start_soon(self._run())
+
+    def local(self, edge):
+        return self.target.map.local(edge)
+
+    async def _run(self):
+        node = self.target.node
+        model = self.target.model
+        while True:
+            await node.cycles(1)
+            for attempt, relay in list(self.open):
+                if attempt.aborted:
+                    model.cca_abort(self.local(attempt.abort_edge))
+                elif attempt.completed:
+                    model.tx_done(self.local(attempt.end_edge), relay)
+                else:
+                    continue
+                self.open.remove((attempt, relay))
+            while self.seen < len(node.radio.attempts):
+                attempt = node.radio.attempts[self.seen]
+                self.seen += 1
+                first = self.local(attempt.first_edge)
+                model.advance(first)
+                relay = model.relay
+
+                # Let a timeout that the model places a few ticks late make the node root, because
+                # the specification leaves open in which cycle of a frame the timeout restarts
+                due = model.deadline()
+                if relay is None and due is not None and 0 < local_diff(due, first) <= 8:
+                    node.log.info("node %d: model timeout moved %d ticks earlier", node.index,
+                                  local_diff(due, first))
+                    model.advance(due)
+                    model.next_sync_at = first
+                if relay is None and model.role == Role.ROOT:
+                    relay = model.start_root_sync(model.next_sync_at, model.seq)
+                    relay.attempts = -1
+                if relay is None or relay.backoff_until is None:
+                    self.offsets.append(("unexpected", None, None))
+                    node.log.error("node %d: TX attempt at edge %d that the model did not release",
+                                   node.index, attempt.first_edge)
+                    continue
+                kind = "root" if relay.attempts < 0 else "retry" if relay.attempts else "relay"
+                if relay.attempts < 0:
+                    relay.attempts = 0
+                offset = local_diff(first, relay.backoff_until)
+                self.offsets.append((kind, relay.seq, offset))
+                node.log.info("node %d: %s of seq %d offered %d ticks after its model release",
+                              node.index, kind, relay.seq, offset)
+                model.commit(relay)
+                self.open.append((attempt, relay))
+
+    def stop(self):
+        self.task.cancel()
+
+    def check(self, findings, kinds=("relay", "retry")):
+        """Every release of the given kinds reaches the radio after one constant delay."""
+        delays = {offset for kind, _, offset in self.offsets if kind in kinds}
+        findings.expect(not any(kind == "unexpected" for kind, _, _ in self.offsets),
+                        "a TX attempt without a released request in the model")
+        findings.expect(len(delays) == 1 and min(delays) >= 0,
+                        f"release to first valid delays {sorted(delays)} ({self.offsets}), "
+                        "expected one constant")
+        return delays
 
 
 # Tests
@@ -720,10 +834,13 @@ async def test_two_parents(dut):
     target = DirectedNode(env, 0, cfg, mapping)
     far = VirtualRoot(env, 0x0005, address=0x0101)
     near = VirtualRoot(env, 0x0005, address=0x0102)
+    corrections = {far: 0x0003_2000, near: 0x0001_0800}
+    carried = {}
 
     # Lock on frames from the far sender at hop 3
     for _ in range(3):
-        await target.deliver(far, hop=3)
+        fields, _, decision = await target.deliver(far, hop=3, corr=corrections[far])
+        carried[fields.seq] = (decision.relay_hop, corrections[far])
         await node.cycles(SYNC_PERIOD)
     await target.check_status("after three points at hop 3")
     assert (await status(node)).locked, "not locked after three points"
@@ -732,10 +849,15 @@ async def test_two_parents(dut):
         seq = (far.seq + 1) & 0xFFFF
         far.seq = near.seq = seq
         points_before = (await status(node)).points
-        _, _, decision_first = await target.deliver(first, seq=seq, hop=first_hop)
+        _, _, decision_first = await target.deliver(first, seq=seq, hop=first_hop,
+                                                    corr=corrections[first])
         await node.cycles(50)
-        _, _, decision_second = await target.deliver(second, seq=seq, hop=second_hop)
+        _, _, decision_second = await target.deliver(second, seq=seq, hop=second_hop,
+                                                     corr=corrections[second])
         assert (decision_first.row, decision_second.row) == rows, "model took another path"
+        for sender, decision in ((first, decision_first), (second, decision_second)):
+            if decision.accepted:
+                carried[seq] = (decision.relay_hop, corrections[sender])
         current = await target.check_status(f"seq {seq}")
         assert current.points == min(8, points_before + 1), "one sequence gave two points"
         await node.cycles(SYNC_PERIOD)
@@ -760,6 +882,14 @@ async def test_two_parents(dut):
     per_seq = Counter(f.seq for f in relays)
     assert sorted(per_seq) == list(range(2, far.seq + 1)), f"relayed sequences {sorted(per_seq)}"
     assert all(count == 1 for count in per_seq.values()), f"relays per sequence {per_seq}"
+
+    # Check that every relay carries its accepted frame's hop + 1 and correction
+    for fields in relays:
+        hop, corr = carried[fields.seq]
+        wanted = (hop, (corr + (HOP_COMP << 10)) & 0xFFFFFFFF)
+        assert (fields.hop, fields.corr) == wanted, (
+            f"relay of seq {fields.seq}: hop {fields.hop}, correction {fields.corr:#x}, "
+            f"expected hop {wanted[0]}, correction {wanted[1]:#x}")
     report_coverage(dut)
 
 
@@ -1337,7 +1467,7 @@ async def test_back_to_back_syncs(dut):
     dut._log.info("irq rises %s, stale apply %d, fresh apply %d", outputs.irq_rises, stale, fresh)
     dut._log.info("FIT_LATENCY newest point to TIME_STEP irq: %d cycles, expected %d",
                   outputs.irq_rises[-1] - second_last if outputs.irq_rises else -1,
-                  APPLY_LATENCY + 1)
+                  APPLY_LATENCY + TIMEBASE_IRQ_DELAY)
     findings.event_at(outputs.irq_rises, fresh, "TIME_STEP and LOCK of the newest point")
     current = await status(node)
     assert current.locked and current.points == 2, f"{current}"
@@ -1388,6 +1518,7 @@ async def test_lock_from_second_point(dut):
     assert await node.read("CMP_CTRL") & 3 == 3
 
     # First point: step, no lock, no relay
+    before = await node.snapshot()
     fields, last, _ = await target.deliver(root)
     stamp = target.stamp(root)
     first_apply = apply_edge(mapping, last)
@@ -1399,13 +1530,22 @@ async def test_lock_from_second_point(dut):
     assert stamp_hi >> 31, "no stamp for the first frame"
     assert queued == stamp, f"RX stamp {queued:#x}, expected {stamp:#x} from the SFD edge"
 
-    # Read NT_LO in the apply cycle, which must already hold the target
+    # Read NT_LO in the apply cycle and two cycles later. The apply cycle still shows
+    # the old line at the reset rate of 0, and the target is reached one cycle after it.
     await node.wait_edge(first_apply - 2)
     async with node.lock:
-        nt_lo, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
-    target_nt = fields.time - stamp * 1024 + mapping.local(first_apply) * (1 << 16)
-    findings.expect(nt_lo == target_nt & 0xFFFFFFFF,
-                    f"NT_LO in the apply cycle {nt_lo:#010x}, target {target_nt & 0xFFFFFFFF:#010x}")
+        nt_apply, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
+        nt_after, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
+    apply_local = mapping.local(first_apply)
+    old_nt = before.nt + ((apply_local - before.local) & LOCAL_MASK) * (1 << 16)
+    target_nt = fields.time - stamp * 1024 + apply_local * (1 << 16)
+    findings.expect(nt_apply == old_nt & 0xFFFFFFFF,
+                    f"NT_LO in the apply cycle {nt_apply:#010x}, old time {old_nt & 0xFFFFFFFF:#010x}")
+    findings.expect(nt_after == (target_nt + 2 * (1 << 16)) & 0xFFFFFFFF,
+                    f"NT_LO at apply + 2 {nt_after:#010x}, target + 2 "
+                    f"{(target_nt + 2 * (1 << 16)) & 0xFFFFFFFF:#010x}")
+    dut._log.info("first step: NT_LO %#010x in the apply cycle, %#010x two cycles later",
+                  nt_apply, nt_after)
     await node.wait_edge(first_apply + 10)
 
     # Check the stepped time exactly, NT = T - x + local at the reset rate of 0
@@ -1418,7 +1558,8 @@ async def test_lock_from_second_point(dut):
     current = await status(node)
     assert abs(error) < 2, f"first step off by {error / (1 << 16):.5f} ticks"
     dut._log.info("FIT_LATENCY last byte to TIME_STEP irq: %d cycles, expected %d",
-                  outputs.irq_rises[0] - last if outputs.irq_rises else -1, APPLY_LATENCY + 1)
+                  outputs.irq_rises[0] - last if outputs.irq_rises else -1,
+                  APPLY_LATENCY + TIMEBASE_IRQ_DELAY)
     findings.event_at(outputs.irq_rises, first_apply, "TIME_STEP of the first point")
     assert irq_status & irq_mask("TIME_STEP") and not irq_status & irq_mask("LOCK")
     assert not current.locked and not current.in_sync, f"one point locked the node: {current}"
@@ -1432,10 +1573,17 @@ async def test_lock_from_second_point(dut):
     await node.cycles(SYNC_PERIOD)
     assert not node.radio.attempts, "relay before lock"
 
-    # Second point: step again and lock
+    # Second point: step again and lock, with the apply cycle on the first point's line
     await node.configure(CMP_CTRL=3)
     _, last, _ = await target.deliver(root)
     second_apply = apply_edge(mapping, last)
+    await node.wait_edge(second_apply - 2)
+    async with node.lock:
+        nt_apply, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
+    old_nt = target_nt + (mapping.local(second_apply) - apply_local) * (1 << 16)
+    findings.expect(nt_apply == old_nt & 0xFFFFFFFF,
+                    f"NT_LO in the second apply cycle {nt_apply:#010x}, old time "
+                    f"{old_nt & 0xFFFFFFFF:#010x}")
     await node.wait_edge(second_apply + 10)
     irq_status = await node.read("IRQ_STATUS")
     current = await status(node)
@@ -1459,6 +1607,266 @@ async def test_lock_from_second_point(dut):
     assert not await node.read("IRQ_STATUS") & irq_mask("TIME_STEP"), "locked node stepped"
     assert await node.read("CMP_CTRL") & 3 == 3, "a slewing fit disarmed the compares"
     cover_fit("slew")
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_retry_waits_for_sync(dut):
+    """A relay retry waits for in-sync status again, a root sync retry only for its backoff."""
+    env, cfg, node, mapping = await directed_setup(dut, 131, ppm=42.0, irq_names=(),
+                                                   node_id=0x0111, eligible=True)
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    follower = TxFollower(target)
+    root = VirtualRoot(env, 0x0009, address=0x0090)
+    template = template_for(cfg.node_id)
+
+    # Lock and relay sequences 2 and 3
+    for _ in range(3):
+        await target.deliver(root)
+        await node.cycles(SYNC_PERIOD)
+
+    # Abort the relay of sequence 4 once while in sync, so the retry completes
+    node.radio.plan(AttemptPlan(abort="capture"))
+    await target.deliver(root)
+    await node.cycles(SYNC_PERIOD)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    assert sent == [2, 3, 4], f"relayed sequences {sent}"
+
+    # Abort the relay of sequence 5 after a relock written while it waits for tx_start
+    count = len(node.radio.attempts)
+    node.radio.plan(AttemptPlan(abort="capture", start_delay=60))
+    await target.deliver(root)
+    attempt = await next_attempt(node, count, APPLY_LATENCY + BACKOFF_WINDOW + 400)
+    assert attempt is not None, "no relay of sequence 5"
+    await target.relock()
+    await node.cycles(80)
+    assert attempt.aborted, "the planned abort did not happen"
+    await node.cycles(BACKOFF_WINDOW + 600)
+    current = await status(node)
+    dut._log.info("after the abort and relock: %s, attempts %d", current, len(node.radio.attempts))
+    assert not current.in_sync, f"{current}"
+    assert len(node.radio.attempts) == count + 1, "relay retried while the node was not in sync"
+
+    # The next sequence steps, locks and replaces the waiting retry
+    await node.cycles(SYNC_PERIOD - BACKOFF_WINDOW - 800)
+    fields, _, _ = await target.deliver(root)
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 400)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences %s", sent)
+    assert sent == [2, 3, 4, fields.seq], f"relayed sequences {sent}"
+    assert len(node.radio.attempts) == count + 2, f"{len(node.radio.attempts) - count} attempts"
+
+    # Let the node time out into root, and abort its first sync after a relock
+    count = len(node.radio.attempts)
+    node.radio.plan(AttemptPlan(abort="capture", start_delay=40))
+    attempt = await next_attempt(node, count, ROOT_TIMEOUT + SYNC_PERIOD)
+    assert attempt is not None, "no root sync after the timeout"
+    await node.relock()
+    retry = await next_attempt(node, count + 1, BACKOFF_WINDOW + 400)
+    assert retry is not None, "root sync not retried"
+    await node.cycles(100)
+    frame = node.radio.frames[-1]
+    fields = decode(frame, template)
+    dut._log.info("root sync %s after the retry", fields)
+    assert (fields.root, fields.seq, fields.hop) == (cfg.node_id, 7, 0), f"root sync {fields}"
+    follower.stop()
+
+    # Check the release delays of relays and retries
+    delays = follower.check(findings)
+    dut._log.info("release to first valid: %s", follower.offsets)
+    assert [kind for kind, _, _ in follower.offsets] == [
+        "relay", "relay", "relay", "retry", "relay", "relay", "root", "retry"], follower.offsets
+    dut._log.info("BACKOFF_RELEASE delay %s ticks", sorted(delays))
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_faults_in_network(dut):
+    """Lost and corrupted frames in a three-node line, with every counter from the air log."""
+    env = await start_env(dut, 141, [35.0, -110.0, 160.0],
+                          watchdog_cycles=ROOT_TIMEOUT + 24 * SYNC_PERIOD)
+    configs = [flood_config(0x0001, eligible=True), flood_config(0x0012), flood_config(0x0023)]
+    line(env, 3)
+    await configure_all(env, configs)
+    await enable_all(env, configs)
+    await converge(env, [2], ROOT_TIMEOUT + 8 * SYNC_PERIOD)
+
+    # Lose or corrupt single frames on the way down, and many on the way up
+    env.air.corrupt_rate[(2, 1)] = 0.5
+    env.air.loss[(1, 0)] = 0.5
+    plan = {1: ("drop", 0, 1), 3: ("corrupt", 0, 1, 12), 5: ("corrupt", 1, 2, 20),
+            7: ("drop", 1, 2), 9: ("corrupt", 0, 1, 3)}
+    for period in range(11):
+        await env.air.wait_frame(tx=0, timeout_cycles=2 * SYNC_PERIOD)
+        fault = plan.get(period)
+        if fault and fault[0] == "drop":
+            env.air.drop_next(fault[1], fault[2])
+        elif fault:
+            env.air.corrupt_next(fault[1], fault[2], fault[3], bit=period % 8)
+        if fault:
+            dut._log.info("period %d: %s on the next frame", period, fault)
+    await wait_ticks(env, SYNC_PERIOD)
+    for i in (1, 2):
+        state = await status(env.nodes[i])
+        assert state.locked and state.in_sync, f"node {i}: {state}"
+    check_one_relay_per_sequence(env, configs)
+    await replay_counters(env, configs, dut._log)
+    report_coverage(dut)
+
+
+# Siblings whose LFSR draws 2 to 9 all differ by at least two backoff units
+SIBLING_IDS = (0x0111, 0x0711)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_sibling_relays_apart(dut):
+    """Two siblings relay each sequence at their own fit plus their own backoff."""
+    env = await start_env(dut, 151, [60.0, -150.0, 85.0, -20.0],
+                          watchdog_cycles=ROOT_TIMEOUT + 20 * SYNC_PERIOD)
+    configs = [flood_config(0x0001, eligible=True)]
+    configs += [flood_config(node_id, eligible=True) for node_id in SIBLING_IDS]
+    configs += [flood_config(0x0023)]
+    for a, b in ((0, 1), (0, 2), (1, 2), (1, 3), (2, 3)):
+        env.air.connect(a, b)
+    for k in range(2, 10):
+        units = [Lfsr(node_id) for node_id in SIBLING_IDS]
+        draws = [[unit.draw(BACKOFF_EXP) for _ in range(k)][-1] for unit in units]
+        assert abs(draws[0] - draws[1]) >= 2, f"draw {k} of the siblings: {draws}"
+    await configure_all(env, configs)
+
+    # Enable the root first, then the siblings and their shared neighbour
+    await env.nodes[0].enable(root_eligible=True)
+    await wait_for(env.nodes[0], lambda s: s.role == Role.ROOT, ROOT_TIMEOUT + BACKOFF_WINDOW + 2000,
+                   step=1000, what="election of node 0")
+    await enable_all(env, configs, [1, 2, 3])
+    enabled = {i: env.nodes[i].current_edge for i in (1, 2, 3)}
+    await converge(env, [1, 2, 3], 4 * SYNC_PERIOD)
+    await wait_ticks(env, 4 * SYNC_PERIOD)
+    for a, b in list(env.air.links):
+        env.air.disconnect(a, b)
+    await wait_ticks(env, 300)
+
+    # Replay each sibling's arrivals through its model to get the release of every relay
+    delays = set()
+    starts = {}
+    for i in (1, 2):
+        node = env.nodes[i]
+        mapping = await local_map(node)
+        model = FloodNode(configs[i])
+        arrivals = []
+        for frame in env.air.frames:
+            for receiver, sfd_edge, _ in frame.deliveries:
+                if receiver != i or sfd_edge <= enabled[i] or frame.faults.get(i) is not None:
+                    continue
+                fields = decode(frame, template_for(configs[frame.tx].node_id))
+                last = last_byte_edge(node, sfd_edge)
+                if fields is not None and last is not None:
+                    arrivals.append((last, fields))
+        arrivals.sort(key=lambda item: item[0])
+        model.enable(mapping.local(enabled[i]))
+        for last, fields in arrivals:
+            local = mapping.local(last)
+            model.receive(local + 3, frame_model(fields), last_byte=local)
+        model.advance(mapping.local(node.current_edge))
+        release = {seq: end for seq, _, end in model.backoffs}
+        for frame, fields in sync_frames(env, configs, tx=i):
+            offset = mapping.local(frame.attempt.first_edge) - release.get(fields.seq, 0)
+            delays.add(offset)
+            starts[(i, fields.seq)] = frame
+            dut._log.info("node %d: relay of seq %d offered %d ticks after its model release",
+                          i, fields.seq, offset)
+    dut._log.info("BACKOFF_RELEASE sibling delays %s", sorted(delays))
+    assert len(delays) == 1 and min(delays) >= 0, f"release to first valid delays {sorted(delays)}"
+
+    # Check that the shared neighbour got both relays of every sequence, apart
+    pairs = 0
+    for (i, seq), frame in starts.items():
+        other = starts.get((3 - i, seq))
+        if i != 1 or other is None:
+            continue
+        edges = [dict((b, e) for b, e, _ in f.deliveries).get(3) for f in (frame, other)]
+        assert None not in edges, f"seq {seq}: a relay was not delivered at node 3 ({edges})"
+        gap = abs(edges[0] - edges[1])
+        dut._log.info("seq %d: sibling SFDs at node 3 %d cycles apart", seq, gap)
+        assert gap >= BACKOFF_UNIT + BACKOFF_UNIT // 2, f"seq {seq}: SFDs {gap} cycles apart"
+        pairs += 1
+    assert pairs >= 5, f"only {pairs} sequences relayed by both siblings"
+    assert not env.collisions.dropped, f"collisions {env.collisions.dropped}"
+    await replay_counters(env, configs, dut._log, enabled=enabled)
+    report_coverage(dut)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_newer_sequence_during_relay(dut):
+    """A newer sequence replaces a relay in its backoff, and follows a committed relay."""
+    env, cfg, node, mapping = await directed_setup(dut, 161, ppm=-72.0, irq_names=(),
+                                                   node_id=0x0111, eligible=True)
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    follower = TxFollower(target)
+    root = VirtualRoot(env, 0x0009, address=0x0090)
+    template = template_for(cfg.node_id)
+
+    # Lock, then relay until the next backoff is at least three units
+    send_edge = node.current_edge
+    _, last, _ = await target.deliver(root)
+    frame_edges = last - send_edge
+    for _ in range(6):
+        await node.cycles(SYNC_PERIOD)
+        await target.deliver(root)
+        apply = mapping.edge(target.model.fit["apply_at"])
+        if (await status(node)).in_sync and target.pending_backoff() >= 3 * BACKOFF_UNIT:
+            break
+    assert target.pending_backoff() >= 3 * BACKOFF_UNIT, "no long backoff in the LFSR sequence"
+
+    # A newer sequence lands 20 cycles into the relay's backoff
+    replaced = root.seq
+    dut._log.info("relay of seq %d: fit at edge %d, backoff %d ticks", replaced, apply,
+                  target.pending_backoff())
+    await node.wait_edge(apply + 20 - frame_edges - 3)
+    fields, last, _ = await target.deliver(root)
+    dut._log.info("seq %d arrived %d cycles after the fit of seq %d", fields.seq,
+                  last + 3 - apply, replaced)
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 400)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences %s", sent)
+    assert replaced not in sent, f"relay of seq {replaced} sent after a newer sequence"
+    assert sent[-1] == fields.seq, f"relay of the newer seq {fields.seq} missing: {sent}"
+
+    # A newer sequence while the next relay is committed and waits for tx_start
+    await node.cycles(SYNC_PERIOD - APPLY_LATENCY)
+    count = len(node.radio.attempts)
+    node.radio.plan(AttemptPlan(start_delay=APPLY_LATENCY + 2 * BACKOFF_WINDOW))
+    committed, _, _ = await target.deliver(root)
+    attempt = await next_attempt(node, count, APPLY_LATENCY + BACKOFF_WINDOW + 400)
+    assert attempt is not None, f"no relay of seq {committed.seq}"
+    await node.cycles(100)
+    newer, last, _ = await target.deliver(root)
+    await node.wait_edge(attempt.first_edge + APPLY_LATENCY + 2 * BACKOFF_WINDOW + 100)
+    assert attempt.completed, "the committed relay did not complete"
+    follow = await next_attempt(node, count + 1, 2 * BACKOFF_WINDOW + 400)
+    assert follow is not None, f"no relay of seq {newer.seq} after the committed one"
+    await node.cycles(100)
+    sent = [decode(frame, template) for frame in node.radio.frames[-2:]]
+    dut._log.info("committed relay ended at edge %d, next offered at edge %d, relays %s",
+                  attempt.end_edge, follow.first_edge, [(f.seq, f.hop) for f in sent])
+    assert [(f.seq, f.hop) for f in sent] == [(committed.seq, 1), (newer.seq, 1)], f"{sent}"
+    assert follow.first_edge > attempt.end_edge, "new relay offered before the committed one ended"
+    follower.stop()
+
+    # Relays released while no frame was committed reach the radio after one delay
+    kinds = [kind for kind, _, _ in follower.offsets]
+    dut._log.info("release to first valid: %s", follower.offsets)
+    findings.expect(all(kind == "relay" for kind in kinds), f"attempt kinds {kinds}")
+    delays = {offset for kind, seq, offset in follower.offsets if seq != newer.seq}
+    findings.expect(len(delays) == 1, f"release to first valid delays {sorted(delays)}")
+    findings.expect(follower.offsets[-1][2] > min(delays),
+                    "relay queued behind a committed frame left at its own release")
     await target.check_counters("end")
     report_coverage(dut)
     findings.done()
