@@ -575,7 +575,17 @@ x\ :sup:`13` + x\ :sup:`11` + 1. It shifts left and feeds bits 15, 13, 12
 and 10, XORed, into bit 0. It is loaded with NODE_ID (1 if NODE_ID is 0)
 when enable is set. Every draw advances it by one step and uses the new
 state, and the election stagger drawn at enable is the first step after
-the seed.
+the seed. Every node draws a stagger when enable is set and when it becomes
+unsynced, whether it is root-eligible or not. A relay takes its draw when it
+is scheduled, at the accepted frame, even if it is dropped later, and a
+retry takes a new draw at the abort. A released request raises
+``tsu_radio_tx_valid`` three cycles later. The root timeout and the parent
+age count from the third cycle after the last byte of the accepted frame.
+
+Nodes whose IDs agree in the bits that the first draws expose get the same
+stagger. Two such nodes can elect themselves root in the same cycle, after
+which the lower-ID rule settles them, so a cold start can take one more
+ROOT_TIMEOUT.
 
 Regression and fit timing
 -------------------------
