@@ -145,7 +145,7 @@ run that covers it.
      - medium
      - A new root continues from the newer of the newest accepted
        sequence and the last one it sent itself.
-     - model/flood_msgs.m; flood smoke test of three root tenures
+     - model/flood_msgs.m; test_network: test_retry_waits_for_sync
    * - M2
      - A follower's fit applies with a phase error above PHASE_ALARM.
        Its relay waits for in-sync status that only a newer point brings,

@@ -154,8 +154,21 @@ Network and accuracy
    * - test_back_to_back_syncs
      - syncs closer than the fit delay: only the newest fit applies (R4)
    * - test_lock_from_second_point
-     - the first fit steps without lock, the second locks, a step disarms
-       both compare channels (C1, C5)
+     - the first fit steps without lock and shows the old time in its
+       apply cycle, the second locks, a step disarms both compare channels
+       (C1, C5)
+   * - test_retry_waits_for_sync
+     - a relay retry waits for in-sync status again, a root sync retry
+       only for its backoff, and a re-elected root continues its sequence
+       (M1)
+   * - test_faults_in_network
+     - FCS corruption and loss on the air, every counter against the model
+   * - test_sibling_relays_apart
+     - sibling relays leave at different instants because the backoff
+       starts at the applied fit (M5)
+   * - test_newer_sequence_during_relay
+     - a newer sequence during a relay's backoff replaces it, during its
+       transmission it follows the committed frame
 
 Requests that meet, interrupts and resets
 -----------------------------------------
