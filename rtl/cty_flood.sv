@@ -370,24 +370,29 @@ module cty_flood
   // Count the backoff in whole units
   logic backoff_load;
   logic backoff_count;
+  logic unit_last;
 
+  // Hold a relay's drawn backoff until its own fit has applied. Siblings apply
+  // their fits in the same cycle, and a count from the frame would end before
+  // the fit and send them together.
   assign backoff_load = slot_write || retry_start || stagger_load;
   assign backoff_count = regs_flood_enable && !backoff_expired
-      && (role_q != ROLE_UNSYNCED || timer_due);
+      && ((role_q == ROLE_UNSYNCED) ? timer_due : slot_fit_q);
+  assign unit_last = backoff_unit_q[BACKOFF_UNIT_W-1:1] == '0;
 
+  // Reload the unit whenever the count stands, because a relay count may
+  // start long after its load.
   always_comb begin
     backoff_slots_d = backoff_slots_q;
-    backoff_unit_d  = backoff_unit_q;
     if (backoff_load) begin
       backoff_slots_d = root_sync ? '0 : (lfsr_draw & backoff_mask);
-      backoff_unit_d  = regs_flood_cfg.backoff_unit;
-    end else if (backoff_count) begin
-      if (backoff_unit_q[BACKOFF_UNIT_W-1:1] == '0) begin
-        backoff_slots_d = backoff_slots_q - 1'b1;
-        backoff_unit_d  = regs_flood_cfg.backoff_unit;
-      end else begin
-        backoff_unit_d = backoff_unit_q - 1'b1;
-      end
+    end else if (backoff_count && unit_last) begin
+      backoff_slots_d = backoff_slots_q - 1'b1;
+    end
+    if (backoff_load || !backoff_count || unit_last) begin
+      backoff_unit_d = regs_flood_cfg.backoff_unit;
+    end else begin
+      backoff_unit_d = backoff_unit_q - 1'b1;
     end
   end
 

@@ -2,7 +2,9 @@
 
 module cty_flood_chk
   import cty_pkg::*;
-(
+#(
+    parameter int unsigned SLOT_W = 16
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic          [EPOCH_W-1:0] flood_all_epoch,
@@ -16,6 +18,7 @@ module cty_flood_chk
     input tx_state_t                   txins_flood_state,
     input flood_status_t               flood_regs_status,
     input sync_rx_t                    stamp_flood_sync,
+    input sync_state_t                 timebase_flood_state,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Sequence and relay memory registers
@@ -23,7 +26,14 @@ module cty_flood_chk
     input logic [    SEQ_W-1:0] sent_seq_q,
     input logic                 relay_known_q,
     input logic [NODE_ID_W-1:0] relay_root_q,
-    input logic [    SEQ_W-1:0] relay_seq_q
+    input logic [    SEQ_W-1:0] relay_seq_q,
+
+    // Send slot registers
+    input role_e              role_q,
+    input logic               slot_valid_q,
+    input logic               slot_fit_q,
+    input logic               backoff_load,
+    input logic  [SLOT_W-1:0] backoff_slots_q
 );
 
   // Hold the properties off until reset has been sampled at two clock edges.
@@ -175,6 +185,19 @@ module cty_flood_chk
       stamp_flood_sync.fields.time_field
   ));
 
+  // Relay release
+  a_relay_backoff_waits_fit :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    (role_q == ROLE_FOLLOWER) && slot_valid_q && !slot_fit_q && !backoff_load
+    |=> $stable(
+      backoff_slots_q
+  ));
+
+  a_relay_offer_after_fit :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen) $rose(
+      flood_txins_req_valid
+  ) && !flood_timebase_root |-> slot_fit_q && timebase_flood_state.in_sync);
+
   // Roles
   a_role_legal :
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
@@ -199,7 +222,9 @@ module cty_flood_chk
 
 endmodule
 
-bind cty_flood cty_flood_chk u_flood_chk (
+bind cty_flood cty_flood_chk #(
+    .SLOT_W(SLOT_W)
+) u_flood_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .flood_all_epoch      (flood_all_epoch),
@@ -215,5 +240,11 @@ bind cty_flood cty_flood_chk u_flood_chk (
     .sent_seq_q           (sent_seq_q),
     .relay_known_q        (relay_known_q),
     .relay_root_q         (relay_root_q),
-    .relay_seq_q          (relay_seq_q)
+    .relay_seq_q          (relay_seq_q),
+    .timebase_flood_state (timebase_flood_state),
+    .role_q               (role_q),
+    .slot_valid_q         (slot_valid_q),
+    .slot_fit_q           (slot_fit_q),
+    .backoff_load         (backoff_load),
+    .backoff_slots_q      (backoff_slots_q)
 );
