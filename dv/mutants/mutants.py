@@ -35,7 +35,6 @@ OPERATORS = [
     ("&&", "||"),
     ("||", "&&"),
     (">=", ">"),
-    ("<=", "<"),
     ("1'b1", "1'b0"),
     ("1'b0", "1'b1"),
     (" + ", " - "),
@@ -69,8 +68,6 @@ def candidates():
                     continue
                 code = text.split("//")[0]
                 for old, new in OPERATORS:
-                    if old == "<=" and re.search(r"\w\s*<=", code) and "if" not in code:
-                        continue
                     if old in code:
                         kind = "control" if CONTROL.search(code) else "data"
                         rows.append((unit, kind, path.relative_to(ROOT).as_posix(),
