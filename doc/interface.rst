@@ -320,9 +320,9 @@ plus HOP_COMP * 2\ :sup:`10` (48.16, modulo 2\ :sup:`64`) and the correction
 field is the incoming correction plus HOP_COMP * 2\ :sup:`10` (modulo
 2\ :sup:`32`). A root sends correction HOP_COMP * 2\ :sup:`10`. The FCS is
 computed over the bytes as sent. While TMPL_LEN is outside 3 to 16, no
-frame is sent and none is accepted as a sync frame. The template bytes and
-HOP_COMP are read as each byte is sent, so change them only while the block
-is disabled.
+frame is sent and none is accepted as a sync frame. The template bytes,
+HOP_COMP and the TX and RX latencies are read while a frame is handled, so
+change them only while the block is disabled.
 
 Stamp queue
 -----------
