@@ -1,0 +1,455 @@
+"""Corner cases of cty_tsu."""
+
+import random
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+if str(ROOT) not in sys.path:
+    sys.path.insert(0, str(ROOT))
+
+import cocotb  # noqa: E402
+
+from dv.model.crc import fcs_ok  # noqa: E402
+from dv.model.flood import APPLY_LATENCY  # noqa: E402
+from dv.model.frames import PAYLOAD_BYTES, SyncFields, Template, air_bytes, build_sync_psdu, with_fcs  # noqa: E402
+from dv.model.regmap import ROLE_FOLLOWER, ROLE_ROOT, ROLE_UNSYNCED, irq_mask  # noqa: E402
+from dv.model.timing import (  # noqa: E402
+    AIR_MASK,
+    inserted_correction,
+    inserted_time,
+    rx_stamp,
+    tx_capture_local,
+    tx_time,
+)
+from dv.tb.env import TsuEnv  # noqa: E402
+from test_collision_cases import (  # noqa: E402
+    ALL_IRQ,
+    RX_LATENCY,
+    Sender,
+    access_at,
+    clear_irq,
+    configure_follower,
+    data_frame,
+    flush_and_relock,
+    nt_after_step,
+    plain_timebase,
+    read_status,
+    ticks16,
+)
+from test_radio_cases import HOP_COMP, NODE_ID, check_sync_tx, drain_queue  # noqa: E402
+
+TIMEOUT = {"timeout_time": 200, "timeout_unit": "ms"}
+VIRTUAL_ROOT = 0x0005
+VIRTUAL_SENDER = 0x0105
+TX_LATENCY = 200
+ROOT_TIMEOUT = 1500
+SYNC_PERIOD = 4000
+ROOT_BACKOFF = (8, 2, 3)
+QUIET_PERIODS = 5
+PHASE_ALARM = 80
+TICKS_PER_SECOND = 80_000_000
+IDLE_PERIOD = 600_000
+IDLE_MINIMUM = (1 << 18) + 10_000
+IDLE_TX_LATENCY = 30 * 64 + 17
+
+
+# Setup
+async def start_node(dut, seed, ppm, watchdog_cycles):
+    env = TsuEnv(dut, nodes=1, ppm=[ppm], seed=seed, watchdog_cycles=watchdog_cycles)
+    await env.start()
+    dut._log.info("seed %d, clock at %+.1f ppm", seed, ppm)
+    return env, env.nodes[0]
+
+
+async def read_counters(node):
+    values = {}
+    for name in ("SYNC_ACCEPT", "SYNC_DROP", "FIT_DROP", "FCS_ERROR", "TX_DONE", "CCA_ABORT",
+                 "RADIO_ERROR"):
+        values[name] = await node.read_field(name)
+    return values
+
+
+class TxWatch:
+    """Records every edge whose cycle had tsu_radio_tx_valid high."""
+
+    def __init__(self, node):
+        self.edges = []
+        node.on_edge.append(self._sample)
+
+    def _sample(self, node, edge):
+        if node.radio.previous is not None and node.radio.previous[0]:
+            self.edges.append(edge)
+
+    def since(self, edge):
+        return [value for value in self.edges if value >= edge]
+
+
+# Template length limits
+FULL_HEADER = bytes([0x41, 0x88, 0x00, 0xFE, 0xCA, 0xFF, 0xFF, 0x01, 0x00, 0x3A,
+                     0x17, 0x2B, 0x4C, 0x6D, 0x8E, 0x5C])
+SOURCE_OFFSET = 7
+
+
+def template_of(length):
+    """Template of a given TMPL_LEN that compares every header byte but the MAC sequence and source."""
+    stored = min(length, len(FULL_HEADER))
+    src_offset = SOURCE_OFFSET if length >= SOURCE_OFFSET + 2 else 0
+    mask = (1 << stored) - 1
+    mask &= ~(1 << 2)
+    if src_offset:
+        mask &= ~(0b11 << src_offset)
+    return Template(header=FULL_HEADER[:stored], mask=mask, length=length, src_offset=src_offset)
+
+
+def matching_psdu(template, seq, hop, time):
+    """PSDU that passes the template, whatever TMPL_LEN says, with the PHR length TMPL_LEN + 19."""
+    header = bytearray(template.padded()[: template.length].ljust(template.length, b"\x77"))
+    if template.length > 2:
+        header[2] = seq & 0xFF
+    offset = template.src_offset
+    if template.length >= offset + 2 and not (template.mask >> offset) & 0b11:
+        header[offset: offset + 2] = VIRTUAL_SENDER.to_bytes(2, "little")
+    fields = SyncFields(root=VIRTUAL_ROOT, seq=seq, hop=hop, time=time, corr=0)
+    return with_fcs(bytes(header) + fields.payload())
+
+
+def check_root_frame(node, frame, snap, template, tx_latency, hop_comp):
+    """Check a root sync sent with any valid template; returns its sequence."""
+    data = frame.data
+    psdu = data[1:]
+    assert data[0] == template.sync_length(), f"PHR {data[0]}, expected {template.sync_length()}"
+    assert fcs_ok(psdu), "bad FCS on a sent frame"
+    fields = SyncFields.from_payload(psdu[template.length: template.length + PAYLOAD_BYTES])
+    start_local = node.local_at(frame.attempt.start_edge, snap)
+    capture_local = tx_capture_local(start_local, tx_latency)
+    nt_capture = (snap.nt + ((capture_local - snap.local) << 16)) & AIR_MASK
+    expected = SyncFields(root=node.model.values["NODE_ID"], seq=fields.seq, hop=0,
+                          time=inserted_time(tx_time(nt_capture, tx_latency), hop_comp),
+                          corr=inserted_correction(0, hop_comp))
+    wanted = build_sync_psdu(template, expected)
+    assert psdu == wanted, f"sent {psdu.hex()}\nexpected {wanted.hex()}"
+    return fields.seq
+
+
+async def rx_with_template(node, template, rng):
+    """Send one matching sync frame; returns True when the node took it as a sync frame."""
+    await node.disable()
+    await node.configure(template=template, root_timeout=50_000_000, sync_period=50_000_000)
+    await node.relock()
+    await node.enable()
+    snap = await node.snapshot()
+    await clear_irq(node)
+    before = await read_counters(node)
+
+    # Send the frame with a time field 5000 ticks ahead
+    sfd = node.last_edge() + 10
+    phase = rng.randrange(64)
+    x = rx_stamp(node.local_at(sfd, snap), phase, RX_LATENCY)
+    offset = ticks16(5000 + 100 * template.length)
+    psdu = matching_psdu(template, seq=0x0101, hop=1, time=(x * 1024 + offset) & AIR_MASK)
+    last = node.rx.send_frame(sfd, air_bytes(psdu), phase)
+    await node.wait_edge(last + 8)
+
+    # Check the stamp, which is kept either way
+    entries = await drain_queue(node)
+    assert [(entry[0], entry[2]) for entry in entries] == [(0, x)], (
+        f"TMPL_LEN {template.length}: queue {entries}, expected one RX stamp {x:#x}")
+    after = await read_counters(node)
+    status = await read_status(node)
+    accepted = after["SYNC_ACCEPT"] - before["SYNC_ACCEPT"]
+
+    # Wait past the apply instant of a fit
+    await node.wait_edge(last + APPLY_LATENCY + 20)
+    irq = await node.read("IRQ_STATUS")
+    current = await node.snapshot()
+    unchanged = current.nt == (snap.nt + ((current.local - snap.local) << 16)) & AIR_MASK
+    stepped = current.nt == nt_after_step(current.local, offset)
+    node.log.info("TMPL_LEN %d RX: SYNC_ACCEPT +%d, role %d, root %#x, IRQ_STATUS %#x, stepped %s",
+                 template.length, accepted, status["ROLE"], status["ROOT_ID"], irq, stepped)
+    assert after["SYNC_DROP"] == before["SYNC_DROP"] and after["FCS_ERROR"] == before["FCS_ERROR"], (
+        f"TMPL_LEN {template.length}: counters {before} -> {after}")
+    if template.valid():
+        assert accepted == 1, f"TMPL_LEN {template.length}: sync frame not accepted"
+        assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == VIRTUAL_ROOT, f"STATUS {status}"
+        wanted = irq_mask("SYNC_ACCEPT", "ROOT_CHANGE", "TIME_STEP", "STAMP_READY")
+        assert irq & wanted == wanted, f"TMPL_LEN {template.length}: IRQ_STATUS {irq:#x}"
+        assert stepped, f"TMPL_LEN {template.length}: the one-point fit did not step"
+    else:
+        assert accepted == 0, f"TMPL_LEN {template.length}: frame accepted as a sync frame"
+        assert status["ROLE"] == ROLE_UNSYNCED, f"TMPL_LEN {template.length}: STATUS {status}"
+        assert irq & irq_mask("SYNC_ACCEPT", "ROOT_CHANGE", "TIME_STEP") == 0, (
+            f"TMPL_LEN {template.length}: IRQ_STATUS {irq:#x}")
+        assert irq & irq_mask("STAMP_READY"), "no STAMP_READY for the frame"
+        assert unchanged, f"TMPL_LEN {template.length}: network time moved"
+    return accepted == 1
+
+
+async def tx_with_template(node, template, watch):
+    """Make the node root; returns the sync frames it sent over QUIET_PERIODS sync periods."""
+    await node.disable()
+    await node.configure(root_timeout=ROOT_TIMEOUT, sync_period=SYNC_PERIOD, backoff=ROOT_BACKOFF)
+    snap = await node.snapshot()
+    assert await node.read("RATE") == 0, "rate not zero before the root run"
+    sent = len(node.radio.frames)
+    await clear_irq(node)
+    await node.write("CNT1", 0)
+    await node.write("CNT3", 0)
+    start = node.last_edge()
+    await node.enable(root_eligible=True)
+
+    # Wait for the election, then for several sync periods
+    await node.cycles(ROOT_TIMEOUT + 200)
+    status = await read_status(node)
+    assert status["ROLE"] == ROLE_ROOT and status["LOCKED"], f"TMPL_LEN {template.length}: STATUS {status}"
+    await node.cycles(QUIET_PERIODS * SYNC_PERIOD)
+    frames = node.radio.frames[sent:]
+    valid_edges = watch.since(start)
+    counters = await read_counters(node)
+    irq = await node.read("IRQ_STATUS")
+    entries = await drain_queue(node)
+    node.log.info("TMPL_LEN %d TX: %d frames, tx_valid high in %d cycles, TX_DONE %d, RADIO_ERROR %d",
+                  template.length, len(frames), len(valid_edges), counters["TX_DONE"],
+                  counters["RADIO_ERROR"])
+    assert counters["RADIO_ERROR"] == 0 and counters["CCA_ABORT"] == 0, f"counters {counters}"
+    assert not irq & irq_mask("TX_FAIL"), f"TMPL_LEN {template.length}: TX_FAIL raised"
+    if template.valid():
+        assert len(frames) >= QUIET_PERIODS, f"TMPL_LEN {template.length}: {len(frames)} frames sent"
+        sequences = [check_root_frame(node, frame, snap, template, TX_LATENCY, HOP_COMP) for frame in frames]
+        assert all((b - a) & 0xFFFF == 1 for a, b in zip(sequences, sequences[1:])), f"sequences {sequences}"
+        assert counters["TX_DONE"] == len(frames)
+        assert [entry[0] for entry in entries] == [1] * len(entries) and len(entries) == min(len(frames), 4)
+    else:
+        assert not valid_edges, f"TMPL_LEN {template.length}: tx_valid high at edges {valid_edges[:8]}"
+        assert not frames and counters["TX_DONE"] == 0, f"TMPL_LEN {template.length}: frame sent"
+        assert not entries, f"TMPL_LEN {template.length}: stamps {entries}"
+    return len(frames)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_template_length_limits(dut):
+    """TMPL_LEN 0, 2 and 17 send and accept no sync frame, 3 and 16 do."""
+    env, node = await start_node(dut, 301, 23.0, watchdog_cycles=1_000_000)
+    rng = random.Random(301)
+    watch = TxWatch(node)
+    await node.configure(node_id=NODE_ID, tx_latency=TX_LATENCY, rx_latency=RX_LATENCY, hop_comp=HOP_COMP,
+                         hop_limit=8)
+    for length in (0, 2, 17, 3, 16):
+        template = template_of(length)
+        accepted = await rx_with_template(node, template, rng)
+        sent = await tx_with_template(node, template, watch)
+        dut._log.info("TMPL_LEN %d: accepted %s, %d frames sent", length, accepted, sent)
+
+
+# Phase error saturation
+class LockedFollower:
+    """A follower locked on a virtual root, stepped onto an exact line at rate zero."""
+
+    def __init__(self, node, sender):
+        self.node = node
+        self.sender = sender
+        self.base = 0
+
+    async def lock(self, base):
+        node = self.node
+        await flush_and_relock(node)
+        for _ in range(2):
+            point = self.sender.send(base)
+            await node.wait_edge(point.apply + 10)
+        status = await read_status(node)
+        assert status["LOCKED"] and status["IN_SYNC"], f"not locked: {status}"
+        assert await node.read("RATE") == 0, "two points on one offset gave a rate"
+        snap = await node.snapshot()
+        assert snap.nt == nt_after_step(snap.local, base), f"NT {snap.nt:#x} not on the stepped line"
+        self.base = base
+
+    async def fit(self, offset, line, label):
+        """Flush the table, send one point at `offset` and check that the apply does not step."""
+        node = self.node
+        await node.disable()
+        await node.enable()
+        assert (await read_status(node))["LOCKED"], "lock lost by the enable toggle"
+        await clear_irq(node)
+        point = self.sender.send(offset)
+        before = await access_at(node, point.apply, "NT_LO")
+        after = await access_at(node, point.apply + 3, "NT_LO")
+        expected_before = nt_after_step(self.sender.local(point.apply), line) & 0xFFFFFFFF
+        expected_after = nt_after_step(self.sender.local(point.apply + 3), line) & 0xFFFFFFFF
+        assert (before, after) == (expected_before, expected_after), (
+            f"{label}: NT_LO {before:#010x} {after:#010x} at A and A + 3, "
+            f"expected {expected_before:#010x} {expected_after:#010x}")
+        await node.wait_edge(point.apply + 20)
+        return point
+
+    async def check(self, label, error, expected):
+        node = self.node
+        value = await node.read("PHASE_ERR")
+        irq = await node.read("IRQ_STATUS")
+        status = await read_status(node)
+        alarm = abs(error) > PHASE_ALARM * 64
+        node.log.info("%s: e %d/64 tick, PHASE_ERR %#010x, IRQ_STATUS %#x, %s", label, error, value, irq, status)
+        assert value == expected, f"{label}: PHASE_ERR {value:#010x}, expected {expected:#010x}"
+        assert not irq & irq_mask("TIME_STEP"), f"{label}: a locked fit stepped"
+        assert bool(irq & irq_mask("PHASE_ALARM")) == alarm, f"{label}: PHASE_ALARM {irq:#x}"
+        assert status["LOCKED"] and status["IN_SYNC"] == (not alarm), f"{label}: STATUS {status}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_phase_error_saturation(dut):
+    """PHASE_ERR reads e exactly in range and saturates beyond 32 bits, without a step."""
+    env, node = await start_node(dut, 302, -61.0, watchdog_cycles=1_000_000)
+    await configure_follower(node, irq_enable=ALL_IRQ, PHASE_ALARM=PHASE_ALARM)
+    snap = await node.snapshot()
+    follower = LockedFollower(node, Sender(node, snap, root=VIRTUAL_ROOT, address=VIRTUAL_SENDER))
+
+    # Run exact errors in range and at both saturation limits
+    cases = [
+        ("in range, positive", 700),
+        ("in range, negative", -4321),
+        ("above the alarm", 100 * 64 + 5),
+        ("largest positive", (1 << 31) - 2),
+        ("first saturated positive", 1 << 31),
+        ("smallest negative", -(1 << 31) + 1),
+        ("first saturated negative", -(1 << 31) - 1),
+    ]
+    for index, (label, error) in enumerate(cases):
+        base = ticks16(2000 + 1111 * index) + 0x2A5
+        await follower.lock(base)
+        await follower.fit(base + error * 1024, base, label)
+        expected = min(max(error, -(1 << 31)), (1 << 31) - 1) & 0xFFFFFFFF
+        await follower.check(label, error, expected)
+
+    # Move the root three seconds ahead of the locked follower
+    far = 3 * TICKS_PER_SECOND * 64
+    base = ticks16(-98_765) + 0x400
+    await follower.lock(base)
+    await follower.fit(base + far * 1024, base, "root ahead")
+    await follower.check("root ahead", far, 0x7FFF_FFFF)
+
+    # Check the clamped slew of the saturated fit
+    await node.cycles((1 << 12) + 200)
+    slew = 0xFFFF * 16
+    snap = await node.snapshot()
+    line = (snap.nt - (snap.local << 16)) & AIR_MASK
+    shift = ((line - base + (1 << 63)) & AIR_MASK) - (1 << 63)
+    dut._log.info("line moved %+d/65536 tick by the clamped slew, clamp predicts %+d", shift, slew)
+    assert line == (base + slew) & AIR_MASK, f"line {line:#x} after the slew, expected {base + slew:#x}"
+
+    # Move the root three seconds behind, without a relock
+    await follower.fit(line - far * 1024, line, "root behind")
+    await follower.check("root behind", -far, 0x8000_0000)
+    await node.cycles((1 << 12) + 200)
+    snap = await node.snapshot()
+    final = (snap.nt - (snap.local << 16)) & AIR_MASK
+    assert final == base & AIR_MASK, f"line {final:#x} after the second slew, expected {base:#x}"
+    dut._log.info("both saturated fits slewed by the clamp and never stepped")
+
+
+# Long idle after a transmission
+class RxTraffic:
+    """Good non-sync frames with their expected stamps and tags."""
+
+    def __init__(self, node, snap, rng):
+        self.node = node
+        self.snap = snap
+        self.rng = rng
+        self.expected = []
+        self.tag = None
+        self.sent = 0
+        self.last_edge = None
+
+    async def frame(self, gap):
+        node = self.node
+        sfd = node.last_edge() + gap
+        phase = self.rng.randrange(64)
+        length = self.rng.choice([length for length in range(8, 40) if length != 29])
+        last = node.rx.send_frame(sfd, air_bytes(data_frame(length, self.rng.randrange(256))), phase)
+        stamp = rx_stamp(node.local_at(sfd, self.snap), phase, RX_LATENCY)
+        self.expected.append(("rx", sfd, stamp))
+        self.sent += 1
+        self.last_edge = last
+        await node.wait_edge(last + 6)
+
+    async def drain(self, label):
+        entries = await drain_queue(self.node)
+        assert len(entries) == len(self.expected), (
+            f"{label}: {len(entries)} stamps, expected {len(self.expected)}: {entries}")
+        for entry, (kind, edge, stamp) in zip(entries, self.expected):
+            is_tx, tag, value = entry
+            if kind == "tx":
+                assert (is_tx, tag, value) == (1, 0, stamp), (
+                    f"{label}: entry {entry}, expected TX stamp {stamp:#x} started at edge {edge}")
+                continue
+            assert not is_tx and value == stamp, (
+                f"{label}: entry {entry}, expected RX stamp {stamp:#x} of the SFD at edge {edge}")
+            if self.tag is not None:
+                assert tag == (self.tag + 1) % 16, f"{label}: tag {tag} after {self.tag}"
+            self.tag = tag
+        self.expected.clear()
+        return len(entries)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_long_idle_after_transmission(dut):
+    """A root stays idle for over 2^18 cycles of RX traffic after one sync, then sends the next."""
+    env, node = await start_node(dut, 303, 45.0, watchdog_cycles=1_500_000)
+    rng = random.Random(303)
+    await node.configure(node_id=NODE_ID, template=Template.default(), tx_latency=IDLE_TX_LATENCY,
+                         rx_latency=RX_LATENCY, hop_comp=HOP_COMP, sync_period=IDLE_PERIOD,
+                         root_timeout=ROOT_TIMEOUT, backoff=ROOT_BACKOFF)
+    snap = await plain_timebase(node)
+    traffic = RxTraffic(node, snap, rng)
+    await node.enable(root_eligible=True)
+
+    # Send the first sync
+    first = await env.air.wait_frame(tx=0, timeout_cycles=20_000)
+    fields, stamp = check_sync_tx(node, first, snap, tx_latency=IDLE_TX_LATENCY, hop_comp=HOP_COMP)
+    traffic.expected.append(("tx", first.attempt.start_edge, stamp))
+    dut._log.info("first sync seq %d sent from edge %d, time %#x", fields.seq, first.attempt.first_edge,
+                  fields.time)
+
+    # Receive frames through the idle time, draining the queue after every third
+    next_request = first.attempt.first_edge + IDLE_PERIOD
+    quiet_from = next_request - 6000
+    stamps = 0
+    drains = 0
+    while node.last_edge() + 6000 < quiet_from:
+        await traffic.frame(rng.randrange(2000, 5000))
+        if len(traffic.expected) >= 3:
+            stamps += await traffic.drain(f"idle, frame {traffic.sent}")
+            drains += 1
+            if drains % 10 == 0:
+                dut._log.info("idle: %d RX frames, %d cycles after the first sync", traffic.sent,
+                              node.last_edge() - first.end_edge)
+    stamps += await traffic.drain("end of idle")
+    idle = traffic.last_edge - first.end_edge
+    assert idle > IDLE_MINIMUM, f"idle for {idle} cycles only"
+    assert len(node.radio.attempts) == 1, f"{len(node.radio.attempts)} attempts during the idle time"
+    counters = await read_counters(node)
+    assert counters["RADIO_ERROR"] == 0 and counters["FCS_ERROR"] == 0, f"counters {counters}"
+    dut._log.info("idle for %d cycles with %d RX frames, %d stamps read", idle, traffic.sent, stamps)
+
+    # Send the second sync and receive frames after it
+    second = await env.air.wait_frame(tx=0, timeout_cycles=20_000)
+    spacing = second.attempt.first_edge - first.attempt.first_edge
+    fields, stamp = check_sync_tx(node, second, snap, seq=fields.seq + 1, tx_latency=IDLE_TX_LATENCY,
+                                  hop_comp=HOP_COMP)
+    dut._log.info("second sync seq %d offered %d cycles after the first, time %#x", fields.seq, spacing,
+                  fields.time)
+    assert abs(spacing - IDLE_PERIOD) <= 4, f"syncs offered {spacing} cycles apart"
+    traffic.expected.append(("tx", second.attempt.start_edge, stamp))
+    for _ in range(3):
+        await traffic.frame(rng.randrange(200, 2000))
+    await traffic.drain("after the second sync")
+
+    # Check the final state
+    await node.cycles(50)
+    assert not await drain_queue(node), "extra stamp"
+    counters = await read_counters(node)
+    irq = await node.read("IRQ_STATUS")
+    dut._log.info("counters %s, IRQ_STATUS %#x", counters, irq)
+    assert counters["RADIO_ERROR"] == 0, "RADIO_ERROR counted"
+    assert counters["TX_DONE"] == 2 and counters["CCA_ABORT"] == 0, f"counters {counters}"
+    assert counters["SYNC_ACCEPT"] == 0 and counters["FCS_ERROR"] == 0, f"counters {counters}"
+    assert not irq & irq_mask("STAMP_OVERFLOW", "TX_FAIL"), f"IRQ_STATUS {irq:#x}"
+    assert len(node.radio.attempts) == 2, f"{len(node.radio.attempts)} TX attempts"
