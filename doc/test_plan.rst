@@ -23,6 +23,9 @@ Benches
    * - ``dv/test_collisions.py``
      - ``dv/tb/cty_tb_top.sv``, two nodes
      - as above, with a sync sender that sets exact time fields
+   * - ``dv/test_corners.py``
+     - ``dv/tb/cty_tb_top.sv``, one node
+     - as above
    * - ``dv/test_network.py``
      - ``dv/tb/cty_tb_top.sv``, up to five nodes
      - as above, with a connectivity matrix, CCA busy, loss and a host
@@ -200,6 +203,24 @@ Requests that meet, interrupts and resets
      - enable cleared and set mid-traffic, relock during a fit
    * - test_compare_nearest_edge, test_compare_period_and_pulse
      - nearest-edge firing, reload, one-shot, pulse width and restart
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_template_length_limits
+     - no frame sent and none accepted while TMPL_LEN is outside 3 to 16,
+       both ends of the range
+   * - test_phase_error_saturation
+     - PHASE_ERR exact in range, at the limits and saturated in both signs,
+       with the clamped slew and no step while locked
+   * - test_long_idle_after_transmission
+     - a root idle for more than 2\ :sup:`18` cycles after a frame keeps
+       exact RX stamps and inserts the right time in its next frame
 
 Regression unit
 ---------------
