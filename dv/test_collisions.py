@@ -1,6 +1,6 @@
 """Collision, interrupt, reset and compare tests of cty_tsu.
 
-The two-node harness is built once into build/colltests/sim, and each
+The two-node harness is built once into build/collisions/sim, and each
 cocotb test in dv/tests/test_collision_cases.py runs in its own simulator
 process as one pytest test.
 """
@@ -21,7 +21,7 @@ import runner  # noqa: E402
 
 TOPLEVEL = "cty_tb_top"
 NODES = 2
-BUILD = ROOT / "build" / "colltests"
+BUILD = ROOT / "build" / "collisions"
 CASES = DV / "tests" / "test_collision_cases.py"
 SEED = 1
 

@@ -16,7 +16,7 @@ import runner  # noqa: E402
 
 TOPLEVEL = "cty_tb_top"
 NODES = 1
-BUILD = ROOT / "build" / "mutkill"
+BUILD = ROOT / "build" / "corners"
 CASES = DV / "tests" / "test_corner_cases.py"
 SEED = 1
 

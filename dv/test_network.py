@@ -18,7 +18,7 @@ import runner  # noqa: E402
 
 TOPLEVEL = "cty_tb_top"
 NODES = 5
-BUILD = ROOT / "build" / "floodtests"
+BUILD = ROOT / "build" / "network"
 CASES = DV / "tests" / "test_network_cases.py"
 SEED = 1
 

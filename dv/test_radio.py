@@ -1,9 +1,9 @@
 """Radio-side tests of cty_tsu on the multi-node harness.
 
-The harness is built once into build/topenv/sim, and each cocotb test in
+The harness is built once into build/radio/sim, and each cocotb test in
 dv/tests/test_radio_cases.py runs in its own simulator process as one
 pytest test. Coverage of every run is written next to it and merged at the
-end of the session into build/topenv/coverage.yml.
+end of the session into build/radio/coverage.yml.
 """
 
 import ast
@@ -22,7 +22,7 @@ import runner  # noqa: E402
 
 TOPLEVEL = "cty_tb_top"
 NODES = 2
-BUILD = ROOT / "build" / "topenv"
+BUILD = ROOT / "build" / "radio"
 CASES = DV / "tests" / "test_radio_cases.py"
 
 

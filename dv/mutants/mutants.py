@@ -160,10 +160,26 @@ def apply(row, copy):
     return True
 
 
+def prove(row, copy):
+    """Run the row's eqy proof of equivalence between rtl/ and the mutated copy."""
+    template = ROOT / row["test"].split(":", 1)[1]
+    config = copy / f"{row['id']}.eqy"
+    config.write_text(template.read_text().format(gold=ROOT, gate=copy))
+    try:
+        proof = subprocess.run(["eqy", "-f", config.name], cwd=copy, capture_output=True,
+                               text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row["id"], "proof timeout"
+    proved = proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout
+    return row["id"], "proved equivalent" if proved else "proof failed"
+
+
 def run_one(row):
     copy = BUILD / row["id"]
     if not apply(row, copy):
         return row["id"], "line gone"
+    if row["test"].startswith("eqy:"):
+        return prove(row, copy)
     files = [str(copy / f) for f in (copy / "rtl/cty_tsu.f").read_text().split()]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
                            "-Wno-style", "--top-module", "cty_tsu", *files],
@@ -173,40 +189,65 @@ def run_one(row):
     env = dict(os.environ, CTY_RTL_ROOT=str(copy), CTY_BUILD_ROOT=str(copy / "build"))
     print(f"{row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}'",
           flush=True)
+    jobs = os.environ.get("MUTANT_TEST_JOBS", "1")
     try:
-        test = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q",
-                               "-p", "no:cacheprovider", row["test"]],
-                              cwd=ROOT, env=env, capture_output=True, timeout=TIMEOUT)
+        test = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-n", jobs,
+                               "-p", "no:cacheprovider", "-rf", *row["test"].split()],
+                              cwd=ROOT, env=env, capture_output=True, text=True,
+                              timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout"
-    return row["id"], "killed" if test.returncode != 0 else "survived"
+    if test.returncode == 0:
+        return row["id"], "survived"
+    failed = [line.split()[1] for line in test.stdout.splitlines()
+              if line.startswith("FAILED ")]
+    return row["id"], "killed by " + (failed[0] if failed else "an error")
+
+
+def _reasons(path):
+    """Read 'NAME reason' lines."""
+    reasons = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                reasons[name] = reason.strip()
+    return reasons
 
 
 def run():
     active = set(ACTIVE.read_text().split()) if ACTIVE.exists() else set()
-    rows = [r for r in read_table() if r["unit"] in active]
+    only = set(sys.argv[2:])
+    waived = _reasons(Path(__file__).with_name("waived.txt"))
+    known = _reasons(ROOT / "dv" / "known_issues.txt")
+    rows = [r for r in read_table() if r["unit"] in active and (not only or r["id"] in only)]
+    for row in rows:
+        if row["id"] in waived:
+            print(f"MUTANT {row['id']} not run (waived: {waived[row['id']]})")
+        elif f"mutant:{row['id']}" in known:
+            print(f"MUTANT {row['id']} not run (known issue: {known['mutant:' + row['id']]})")
+    rows = [r for r in rows if r["id"] not in waived and f"mutant:{r['id']}" not in known]
     if not rows:
         print("no active mutant rows")
         return 1
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    jobs = int(os.environ.get("MUTANT_TEST_JOBS", "1"))
+    workers = max(1, (os.cpu_count() or 2) // max(1, jobs))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(run_one, rows))
-    waived = {}
-    waiver_file = Path(__file__).with_name("waived.txt")
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                waived[name] = reason
     bad = 0
     for name, outcome in results:
         note = ""
-        if outcome != "killed" and name in waived:
+        killed = outcome.startswith("killed") or outcome == "proved equivalent"
+        if not killed and name in waived:
             note = f" (waived: {waived[name]})"
-        elif outcome != "killed":
+        elif not killed and f"mutant:{name}" in known:
+            note = f" (known issue: {known[f'mutant:{name}']})"
+        elif not killed:
             bad += 1
         print(f"MUTANT {name} {outcome}{note}")
-    print(f"mutants: {sum(o == 'killed' for _, o in results)} killed of {len(results)}")
+    print(f"mutants: {sum(o.startswith('killed') for _, o in results)} killed, "
+          f"{sum(o == 'proved equivalent' for _, o in results)} proved equivalent, "
+          f"of {len(results)}")
     return 1 if bad else 0
 
 

@@ -117,5 +117,6 @@ def run(runner, toplevel, test_module, testcase, build_dir, seed=1, test_dir=Non
         extra_env=env,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         timescale=("1ns", "1fs"),
+        log_file=str(test_dir / "sim.log"),
     )
     return get_results(results)

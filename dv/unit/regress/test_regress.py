@@ -16,7 +16,7 @@ if str(DV / "tb") not in sys.path:
 import runner  # noqa: E402
 
 TOPLEVEL = "cty_regress_tb"
-BUILD = ROOT / "build" / "regressdv"
+BUILD = ROOT / "build" / "regress_unit"
 CASES = HERE / "regress_cases.py"
 
 
