@@ -1,71 +1,29 @@
-"""Flood protocol and network-time tests of cty_tsu."""
+"""Flood protocol and network-time tests of cty_tsu.
 
-import ast
-import fcntl
-import os
+The five-node harness is built once into build/network/sim, and each cocotb
+test in dv/tests/test_network_cases.py runs in its own simulator process as
+one pytest test. Coverage is merged into build/network/coverage.yml.
+"""
+
 import sys
 from pathlib import Path
 
 import pytest
 
 DV = Path(__file__).resolve().parent
-ROOT = DV.parent
-for path in (ROOT, DV / "tb", DV / "tests"):
-    if str(path) not in sys.path:
-        sys.path.insert(0, str(path))
+sys.path[:0] = [str(DV / "tb"), str(DV / "tests")]
 
 import runner  # noqa: E402
 
-TOPLEVEL = "cty_tb_top"
-NODES = 5
-BUILD = ROOT / "build" / "network"
-CASES = DV / "tests" / "test_network_cases.py"
-SEED = 1
-
-
-def cocotb_tests(path):
-    """Names of the functions decorated with cocotb.test, in file order."""
-    names = []
-    for node in ast.parse(path.read_text()).body:
-        if isinstance(node, ast.AsyncFunctionDef):
-            for decorator in node.decorator_list:
-                target = decorator.func if isinstance(decorator, ast.Call) else decorator
-                if ast.unparse(target) == "cocotb.test":
-                    names.append(node.name)
-    return names
+BUILD = DV.parent / "build" / "network"
+MODULE = "test_network_cases"
 
 
 @pytest.fixture(scope="session")
 def harness():
-    sources = runner.design_sources() + [DV / "tb" / "cty_tb_top.sv"]
-    return runner.build(TOPLEVEL, sources, BUILD / "sim", parameters={"NODES": NODES})
+    return runner.build_harness(BUILD, nodes=5)
 
 
-@pytest.mark.parametrize("testcase", cocotb_tests(CASES))
+@pytest.mark.parametrize("testcase", runner.cocotb_tests(DV / "tests" / f"{MODULE}.py"))
 def test_network(harness, testcase):
-    test_dir = BUILD / f"run_{testcase}"
-    total, failed = runner.run(harness, TOPLEVEL, "test_network_cases", testcase, BUILD / "sim",
-                               seed=SEED, test_dir=test_dir)
-    merge_coverage()
-    assert total == 1, f"{testcase} did not run"
-    assert failed == 0, f"{testcase} failed, see {test_dir}"
-
-
-def run_root():
-    """Folder of the run_* folders, which the runner moves into the build under CTY_BUILD_ROOT."""
-    if os.environ.get("CTY_BUILD_ROOT"):
-        return runner._build_root(BUILD / "sim")
-    return BUILD
-
-
-def merge_coverage():
-    """Merge the coverage of every finished run; a lock keeps pytest workers apart."""
-    from cocotb_coverage.coverage import merge_coverage as merge
-
-    root = run_root()
-    files = [str(path) for path in root.glob("run_*/coverage.yml")]
-    if not files:
-        return
-    with open(root / "coverage.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        merge(lambda *args: None, str(root / "coverage.yml"), *files)
+    runner.run_case(harness, MODULE, testcase, BUILD)

@@ -5,6 +5,7 @@ compiling and skips the compile when the sources, parameters and arguments
 are unchanged, so parallel pytest workers share one build.
 """
 
+import ast
 import fcntl
 import hashlib
 import json
@@ -120,3 +121,47 @@ def run(runner, toplevel, test_module, testcase, build_dir, seed=1, test_dir=Non
         log_file=str(test_dir / "sim.log"),
     )
     return get_results(results)
+
+
+def cocotb_tests(path):
+    """Names of the functions decorated with cocotb.test, in file order."""
+    names = []
+    for node in ast.parse(Path(path).read_text()).body:
+        if isinstance(node, ast.AsyncFunctionDef):
+            for decorator in node.decorator_list:
+                target = decorator.func if isinstance(decorator, ast.Call) else decorator
+                if ast.unparse(target) == "cocotb.test":
+                    names.append(node.name)
+    return names
+
+
+def build_harness(build_dir, nodes):
+    """Compile the multi-node harness with every checker bound."""
+    sources = design_sources() + [ROOT / "dv" / "tb" / "cty_tb_top.sv"]
+    return build("cty_tb_top", sources, Path(build_dir) / "sim", parameters={"NODES": nodes})
+
+
+def run_case(bench, test_module, testcase, build_dir, toplevel="cty_tb_top", seed=1,
+             run_name=None, extra_env=None):
+    """Run one cocotb test as one pytest test, then merge its coverage."""
+    build_dir = Path(build_dir)
+    test_dir = build_dir / f"run_{run_name or testcase}"
+    total, failed = run(bench, toplevel, test_module, testcase, build_dir / "sim", seed=seed,
+                        test_dir=test_dir, extra_env=extra_env)
+    merge_coverage(build_dir)
+    assert total == 1, f"{testcase} did not run"
+    assert failed == 0, f"{testcase} failed with seed {seed}, see {test_dir}"
+
+
+def merge_coverage(build_dir):
+    """Merge the coverage of every finished run; a lock keeps pytest workers apart."""
+    from cocotb_coverage.coverage import merge_coverage as merge
+
+    root = _build_root(Path(build_dir) / "sim") if os.environ.get("CTY_BUILD_ROOT") \
+        else Path(build_dir)
+    files = [str(path) for path in sorted(root.glob("run_*/coverage.yml"))]
+    if not files:
+        return
+    with open(root / "coverage.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        merge(lambda *args: None, str(root / "coverage.yml"), *files)

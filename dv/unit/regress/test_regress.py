@@ -1,6 +1,5 @@
 """cty_regress unit tests, one pytest test per cocotb test."""
 
-import ast
 import os
 import sys
 from pathlib import Path
@@ -18,18 +17,6 @@ import runner  # noqa: E402
 TOPLEVEL = "cty_regress_tb"
 BUILD = ROOT / "build" / "regress_unit"
 CASES = HERE / "regress_cases.py"
-
-
-def cocotb_tests(path):
-    """Names of the functions decorated with cocotb.test, in file order."""
-    names = []
-    for node in ast.parse(path.read_text()).body:
-        if isinstance(node, ast.AsyncFunctionDef):
-            for decorator in node.decorator_list:
-                target = decorator.func if isinstance(decorator, ast.Call) else decorator
-                if ast.unparse(target) == "cocotb.test":
-                    names.append(node.name)
-    return names
 
 
 def regress_sources():
@@ -51,12 +38,9 @@ def bench():
     return runner.build(TOPLEVEL, sources, BUILD / "sim")
 
 
-@pytest.mark.parametrize("testcase", cocotb_tests(CASES))
+@pytest.mark.parametrize("testcase", runner.cocotb_tests(CASES))
 def test_regress(bench, testcase):
-    test_dir = BUILD / f"run_{testcase}"
     path = os.pathsep.join([str(HERE), str(DV), str(DV / "tb"), str(ROOT),
                             os.environ.get("PYTHONPATH", "")])
-    total, failed = runner.run(bench, TOPLEVEL, "regress_cases", testcase, BUILD / "sim",
-                               seed=1, test_dir=test_dir, extra_env={"PYTHONPATH": path})
-    assert total == 1, f"{testcase} did not run"
-    assert failed == 0, f"{testcase} failed, see {test_dir}"
+    runner.run_case(bench, "regress_cases", testcase, BUILD, toplevel=TOPLEVEL,
+                    extra_env={"PYTHONPATH": path})
