@@ -9,20 +9,22 @@ if str(ROOT) not in sys.path:
     sys.path.insert(0, str(ROOT))
 
 import cocotb  # noqa: E402
+from cocotb.triggers import Timer  # noqa: E402
 
 from dv.model.crc import fcs_ok  # noqa: E402
 from dv.model.flood import APPLY_LATENCY  # noqa: E402
 from dv.model.frames import PAYLOAD_BYTES, SyncFields, Template, air_bytes, build_sync_psdu, with_fcs  # noqa: E402
-from dv.model.regmap import ROLE_FOLLOWER, ROLE_ROOT, ROLE_UNSYNCED, irq_mask  # noqa: E402
+from dv.model.regmap import ROLE_FOLLOWER, ROLE_ROOT, ROLE_UNSYNCED, irq_mask, place  # noqa: E402
 from dv.model.timing import (  # noqa: E402
     AIR_MASK,
     inserted_correction,
     inserted_time,
     rx_stamp,
     tx_capture_local,
+    tx_stamp,
     tx_time,
 )
-from dv.tb.env import TsuEnv  # noqa: E402
+from dv.tb.env import AttemptPlan, TsuEnv  # noqa: E402
 from test_collision_cases import (  # noqa: E402
     ALL_IRQ,
     RX_LATENCY,
@@ -52,6 +54,11 @@ TICKS_PER_SECOND = 80_000_000
 IDLE_PERIOD = 600_000
 IDLE_MINIMUM = (1 << 18) + 10_000
 IDLE_TX_LATENCY = 30 * 64 + 17
+SLEW_SETTINGS = ((12, 0xFFFF), (4, 0x0100))
+SLEW_ERRORS = (("+2^24", 1 << 24), ("-2^24", -(1 << 24)), ("+2^30", 1 << 30))
+SPAN_SETTINGS = ((30 * 64 + 17, -40), (5 * 64 + 3, 0), (30 * 64 + 17, 25))
+SPAN_FRAMES = 3
+SPAN_MAX_START_DELAY = 50
 
 
 # Setup
@@ -453,3 +460,142 @@ async def test_long_idle_after_transmission(dut):
     assert counters["SYNC_ACCEPT"] == 0 and counters["FCS_ERROR"] == 0, f"counters {counters}"
     assert not irq & irq_mask("STAMP_OVERFLOW", "TX_FAIL"), f"IRQ_STATUS {irq:#x}"
     assert len(node.radio.attempts) == 2, f"{len(node.radio.attempts)} TX attempts"
+
+
+# Clamped slew
+def clamped_shift(shift, limit):
+    """Line shift in 48.16 of one slew held at the clamp for its whole window."""
+    total = limit << shift
+    assert total % 256 == 0, f"SLEW_MAX {limit:#x} << {shift} is not a whole 2^-16 tick"
+    return total >> 8
+
+
+async def slew_fit(follower, line, error, shift, limit, label):
+    """Apply a locked fit with phase error `error` ticks and check the clamped slew; returns the new line."""
+    node = follower.node
+    await node.disable()
+    await node.enable()
+    await clear_irq(node)
+    shift16 = clamped_shift(shift, limit) * (1 if error > 0 else -1)
+
+    # Send a point whose target is exactly e ahead of the predicted network time
+    point = follower.sender.send(line + ticks16(error))
+    apply_local = follower.sender.local(point.apply)
+    node.log.info("%s: A local %#x, predicted NT %#x, target %#x", label, apply_local,
+                  nt_after_step(apply_local, line), nt_after_step(apply_local, line + ticks16(error)))
+
+    # Sample NT_LO at the apply, at the slew start and at the slew end
+    start = point.apply + 2 + shift
+    end = start + (1 << shift)
+    samples = [(point.apply, line), (start, line), (end, line + shift16)]
+    for edge, offset in samples:
+        value = await access_at(node, edge, "NT_LO")
+        expected = nt_after_step(follower.sender.local(edge), offset) & 0xFFFFFFFF
+        assert value == expected, (
+            f"{label}: NT_LO {value:#010x} at A + {edge - point.apply}, expected {expected:#010x}")
+
+    # Check that the slew stopped at the end of its window
+    await node.cycles(40)
+    snap = await node.snapshot()
+    assert snap.nt == nt_after_step(snap.local, line + shift16), (
+        f"{label}: NT {snap.nt:#x} at local {snap.local:#x} off the slewed line {(line + shift16) & AIR_MASK:#x}")
+    node.log.info("%s: line moved %+d/65536 tick in %d ticks from A + %d", label, shift16, 1 << shift,
+                  2 + shift)
+
+    expected = min(max(error * 64, -(1 << 31)), (1 << 31) - 1) & 0xFFFFFFFF
+    await follower.check(label, error * 64, expected)
+    return (line + shift16) & AIR_MASK
+
+
+@cocotb.test(**TIMEOUT)
+async def test_slew_clamp_exact_powers(dut):
+    """Locked fits with e = +2^24, -2^24 and +2^30 ticks slew by exactly the clamp and never step."""
+    env, node = await start_node(dut, 304, 37.0, watchdog_cycles=600_000)
+    await configure_follower(node, irq_enable=ALL_IRQ, PHASE_ALARM=PHASE_ALARM)
+    snap = await node.snapshot()
+    follower = LockedFollower(node, Sender(node, snap, root=VIRTUAL_ROOT, address=VIRTUAL_SENDER))
+
+    for index, (shift, limit) in enumerate(SLEW_SETTINGS):
+        dut._log.info("SLEW_SHIFT %d, SLEW_MAX %#06x: clamp moves the line by %d/65536 tick",
+                      shift, limit, clamped_shift(shift, limit))
+        await node.write("SLEW", place("SLEW_SHIFT", shift) | place("SLEW_MAX", limit))
+        line = ticks16(3000 + 777 * index) + 0x1C3
+        await follower.lock(line)
+        for label, error in SLEW_ERRORS:
+            line = await slew_fit(follower, line, error, shift, limit, f"SLEW_SHIFT {shift}, e {label}")
+
+
+# Sync period near the local counter span
+async def span_run(env, node, rng, tx_latency, period):
+    """Run a root for SPAN_FRAMES syncs with random tx_start delays and check every frame and stamp."""
+    await node.disable()
+    await node.configure(tx_latency=tx_latency, sync_period=period)
+    await node.write("CNT1", 0)
+    snap = await node.snapshot()
+    node.radio.plans.clear()
+
+    # Plan random tx_start delays, the first two putting their tx_starts 2^18 cycles apart where they can.
+    # The radio model gives tx_start one cycle after the first offered byte at the earliest, so a
+    # planned delay of 0 acts as 1.
+    delays = [rng.randrange(SPAN_MAX_START_DELAY + 1) for _ in range(SPAN_FRAMES)]
+    delta = period - (1 << 18)
+    choices = [delay for delay in range(1, SPAN_MAX_START_DELAY + 1)
+               if 1 <= delay + delta <= SPAN_MAX_START_DELAY]
+    if choices:
+        delays[1] = rng.choice(choices)
+        delays[0] = delays[1] + delta
+    for delay in delays:
+        node.radio.plan(AttemptPlan(start_delay=delay))
+    await node.enable(root_eligible=True)
+
+    # Check each frame, its stamp and its spacing from the previous offer
+    sequences = []
+    previous_offer = None
+    previous_start = None
+    for index in range(SPAN_FRAMES):
+        if previous_offer is not None:
+            await Timer(node.tick_fs * (previous_offer + period - 200 - node.last_edge()), unit="fs")
+        frame = await env.air.wait_frame(tx=0, timeout_cycles=period + 20_000)
+        attempt = frame.attempt
+        label = f"TX_LATENCY {tx_latency}, SYNC_PERIOD {period}, frame {index}"
+        sequences.append(check_root_frame(node, frame, snap, Template.default(), tx_latency, HOP_COMP))
+        await node.cycles(6)
+        stamp = tx_stamp(node.local_at(attempt.start_edge, snap), tx_latency)
+        entries = await drain_queue(node)
+        assert entries == [(1, 0, stamp)], f"{label}: queue {entries}, expected TX stamp {stamp:#x}"
+        gap = "first" if previous_start is None else f"2^18 {attempt.start_edge - previous_start - (1 << 18):+d}"
+        node.log.info("%s: seq %d offered at edge %d, tx_start after %d cycles (planned %d, %s), "
+                      "frame took %d cycles", label, sequences[-1], attempt.first_edge,
+                      attempt.start_edge - attempt.first_edge, delays[index], gap,
+                      attempt.end_edge - attempt.first_edge)
+        if previous_offer is not None:
+            spacing = attempt.first_edge - previous_offer
+            assert spacing == period, f"{label}: offered {spacing} cycles after the previous sync"
+        previous_offer = attempt.first_edge
+        previous_start = attempt.start_edge
+
+    # Check the sequences and counters of the run
+    assert all((b - a) & 0xFFFF == 1 for a, b in zip(sequences, sequences[1:])), f"sequences {sequences}"
+    counters = await read_counters(node)
+    assert counters["RADIO_ERROR"] == 0, f"TX_LATENCY {tx_latency}, SYNC_PERIOD {period}: counters {counters}"
+    assert counters["TX_DONE"] == SPAN_FRAMES and counters["CCA_ABORT"] == 0, (
+        f"TX_LATENCY {tx_latency}, SYNC_PERIOD {period}: counters {counters}")
+
+
+@cocotb.test(**TIMEOUT)
+async def test_transmit_near_counter_span(dut):
+    """A root with SYNC_PERIOD near 2^18 inserts exact times and stamps whatever the tx_start delay."""
+    settings = [(latency, (1 << 18) + delta) for latency, delta in SPAN_SETTINGS]
+    cycles = len(settings) * ((SPAN_FRAMES - 1) * (1 << 18) + 30_000)
+    env, node = await start_node(dut, 305, -17.0, watchdog_cycles=cycles)
+    rng = random.Random(305)
+    node.radio.ready_mode = "toggle"
+    await node.configure(node_id=NODE_ID, template=Template.default(), hop_comp=HOP_COMP, root_timeout=ROOT_TIMEOUT,
+                         backoff=ROOT_BACKOFF)
+    await plain_timebase(node)
+    for latency, period in settings:
+        start = node.last_edge()
+        await span_run(env, node, rng, latency, period)
+        dut._log.info("TX_LATENCY %d, SYNC_PERIOD 2^18 %+d: %d frames checked in %d cycles", latency,
+                      period - (1 << 18), SPAN_FRAMES, node.last_edge() - start)
+    assert not node.radio.errors, f"radio handshake errors {node.radio.errors}"
