@@ -221,6 +221,12 @@ Corner cases
    * - test_long_idle_after_transmission
      - a root idle for more than 2\ :sup:`18` cycles after a frame keeps
        exact RX stamps and inserts the right time in its next frame
+   * - test_slew_clamp_exact_powers
+     - phase errors of exactly ±2\ :sup:`24` and 2\ :sup:`30` ticks slew by
+       exactly the clamp over the window, at two slew settings
+   * - test_transmit_near_counter_span
+     - sync periods within a few cycles of 2\ :sup:`18`, with tx_start delays
+       and tx_ready toggling: inserted times and TX stamps stay exact
 
 Regression unit
 ---------------
