@@ -224,6 +224,9 @@ Corner cases
    * - test_slew_clamp_exact_powers
      - phase errors of exactly ±2\ :sup:`24` and 2\ :sup:`30` ticks slew by
        exactly the clamp over the window, at two slew settings
+   * - test_tx_ready_long_stall
+     - the radio holds tx_ready low for more than 2\ :sup:`18` cycles after
+       the capture, and the inserted time and TX stamp stay exact
    * - test_transmit_near_counter_span
      - sync periods within a few cycles of 2\ :sup:`18`, with tx_start delays
        and tx_ready toggling: inserted times and TX stamps stay exact

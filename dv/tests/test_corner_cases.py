@@ -56,7 +56,11 @@ IDLE_MINIMUM = (1 << 18) + 10_000
 IDLE_TX_LATENCY = 30 * 64 + 17
 SLEW_SETTINGS = ((12, 0xFFFF), (4, 0x0100))
 SLEW_ERRORS = (("+2^24", 1 << 24), ("-2^24", -(1 << 24)), ("+2^30", 1 << 30))
-SPAN_SETTINGS = ((30 * 64 + 17, -40), (5 * 64 + 3, 0), (30 * 64 + 17, 25))
+# TX latency, SYNC_PERIOD - 2^18, and tx_start delays (None for random ones). The last
+# setting offers the second frame 21 cycles before the first frame's capture plus 2^18
+# and holds its tx_start until 45 cycles after the offer.
+SPAN_SETTINGS = ((30 * 64 + 17, -40, None), (5 * 64 + 3, 0, None), (30 * 64 + 17, 25, None),
+                 (30 * 64 + 17, 10, (1, 45, 1)))
 SPAN_FRAMES = 3
 SPAN_MAX_START_DELAY = 50
 
@@ -526,7 +530,7 @@ async def test_slew_clamp_exact_powers(dut):
 
 
 # Sync period near the local counter span
-async def span_run(env, node, rng, tx_latency, period):
+async def span_run(env, node, rng, tx_latency, period, planned=None):
     """Run a root for SPAN_FRAMES syncs with random tx_start delays and check every frame and stamp."""
     await node.disable()
     await node.configure(tx_latency=tx_latency, sync_period=period)
@@ -544,6 +548,8 @@ async def span_run(env, node, rng, tx_latency, period):
     if choices:
         delays[1] = rng.choice(choices)
         delays[0] = delays[1] + delta
+    if planned is not None:
+        delays = list(planned)
     for delay in delays:
         node.radio.plan(AttemptPlan(start_delay=delay))
     await node.enable(root_eligible=True)
@@ -585,7 +591,7 @@ async def span_run(env, node, rng, tx_latency, period):
 @cocotb.test(**TIMEOUT)
 async def test_transmit_near_counter_span(dut):
     """A root with SYNC_PERIOD near 2^18 inserts exact times and stamps whatever the tx_start delay."""
-    settings = [(latency, (1 << 18) + delta) for latency, delta in SPAN_SETTINGS]
+    settings = [(latency, (1 << 18) + delta, planned) for latency, delta, planned in SPAN_SETTINGS]
     cycles = len(settings) * ((SPAN_FRAMES - 1) * (1 << 18) + 30_000)
     env, node = await start_node(dut, 305, -17.0, watchdog_cycles=cycles)
     rng = random.Random(305)
@@ -593,9 +599,48 @@ async def test_transmit_near_counter_span(dut):
     await node.configure(node_id=NODE_ID, template=Template.default(), hop_comp=HOP_COMP, root_timeout=ROOT_TIMEOUT,
                          backoff=ROOT_BACKOFF)
     await plain_timebase(node)
-    for latency, period in settings:
+    for latency, period, planned in settings:
         start = node.last_edge()
-        await span_run(env, node, rng, latency, period)
+        await span_run(env, node, rng, latency, period, planned)
         dut._log.info("TX_LATENCY %d, SYNC_PERIOD 2^18 %+d: %d frames checked in %d cycles", latency,
                       period - (1 << 18), SPAN_FRAMES, node.last_edge() - start)
     assert not node.radio.errors, f"radio handshake errors {node.radio.errors}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_tx_ready_long_stall(dut):
+    """The radio holds tx_ready low for more than 2^18 cycles after the capture; time and stamp stay exact."""
+    tx_latency = 30 * 64 + 17
+    period = 3 << 18
+    env, node = await start_node(dut, 307, 23.0, watchdog_cycles=period + (1 << 18) + 80_000)
+    await node.configure(node_id=NODE_ID, template=Template.default(), hop_comp=HOP_COMP, root_timeout=ROOT_TIMEOUT,
+                         backoff=ROOT_BACKOFF)
+    await plain_timebase(node)
+    await node.disable()
+    await node.configure(tx_latency=tx_latency, sync_period=period)
+    await node.write("CNT1", 0)
+    snap = await node.snapshot()
+    node.radio.plans.clear()
+    node.radio.plan(AttemptPlan(start_delay=3))
+    await node.enable(root_eligible=True)
+
+    # Stall the radio from just after the TX time capture
+    while node.radio.attempt is None or node.radio.attempt.start_edge is None:
+        await node.cycles(1)
+    attempt = node.radio.attempt
+    await node.wait_edge(attempt.start_edge + tx_latency // 64 + 4)
+    node.radio.ready_mode = "toggle"
+    node.radio.ready_probability = 0.0
+    dut._log.info("tx_ready held low from edge %d for %d cycles", node.last_edge(), (1 << 18) + 5_000)
+    await node.cycles((1 << 18) + 5_000)
+    node.radio.ready_mode = "always"
+
+    # Check the frame, its stamp and the counters
+    frame = await env.air.wait_frame(tx=0, timeout_cycles=20_000)
+    check_root_frame(node, frame, snap, Template.default(), tx_latency, HOP_COMP)
+    await node.cycles(6)
+    stamp = tx_stamp(node.local_at(attempt.start_edge, snap), tx_latency)
+    entries = await drain_queue(node)
+    assert entries == [(1, 0, stamp)], f"queue {entries}, expected TX stamp {stamp:#x}"
+    counters = await read_counters(node)
+    assert counters["RADIO_ERROR"] == 0 and counters["TX_DONE"] == 1, f"counters {counters}"
