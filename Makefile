@@ -9,7 +9,7 @@ RTL        := $(shell cat rtl/cty_tsu.f)
 CHK        := $(shell cat rtl/chk/cty_chk.f)
 VLT        := rtl/lint.vlt
 
-.PHONY: all ci lint elab test model synth pnr mutants format coverage clean
+.PHONY: all ci lint elab test model synth pnr mutants format clean
 
 all: lint elab test
 
