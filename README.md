@@ -84,6 +84,8 @@ The test command is `make ci`, which runs `.ci/run`.
 | single hop, mean signed error | under 3 ns in magnitude | 0.008 ns | `make test` (test_single_hop_accuracy) |
 | four-hop chain, error at hop four | under 60 ns | 0.49 ns | `make test` (test_four_hop_chain) |
 | pulse outputs of root and follower | within one tick | 4.8 ns | `make test` (test_single_hop_accuracy) |
+| mutants | every one killed, proved equivalent, or at most two waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor (known issue) | `make mutants` |
+| tests | all pass | 98 passed | `make test` |
 
 The accuracy runs use an air model that reports the exact SFD phase and
 latencies that match their calibration, so the top-level figures measure
