@@ -62,7 +62,8 @@ run that covers it.
      - medium
      - A frame is committed and ends only by completion or cca_abort, with
        its TX time capture intact.
-     - test_radio: enable cleared at every TX phase
+     - test_radio: test_enable_cleared_tx, enable cleared before tx_start,
+       at the time field and mid-payload
    * - R6
      - An unlocked node relays its first sequence before its own fit is
        applied and inserts its reset-relative time.
@@ -129,7 +130,8 @@ run that covers it.
        tx_start, and both sides hang.
      - high
      - A frame is committed from the first cycle its valid is high.
-     - test_radio: enable cleared before the first byte is taken
+     - test_radio: test_enable_cleared_tx, enable cleared before tx_start;
+       no test clears enable before the radio takes the first byte
    * - C5
      - A relock step moves network time by an hour. Periodic compare
        channels then stay silent for an hour or fire thousands of times in
