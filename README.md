@@ -106,3 +106,5 @@ add up to more than the whole block.
 | At most one relay per sequence relies on the ROOT_TIMEOUT rule of the interface specification. | A node that times out while older copies of a sequence are still on the air could relay it twice. The relay memory covers the common case. |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
 | The Murphi message model is checked with one frame in flight per receiver. | With two frames and four syncs it does not finish in five minutes. |
+| No test clears enable while a frame is offered and before the radio takes its first byte. | The TX tests clear enable before tx_start, at the time field and mid-payload, but always after the first byte was taken. |
+| `make model` is outside CI. | The Murphi models take about 90 s and need rumur; the last run passed. |
