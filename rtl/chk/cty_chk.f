@@ -1,3 +1,4 @@
+rtl/chk/cty_chk_reset.sv
 rtl/chk/cty_timebase_chk.sv
 rtl/chk/cty_stamp_chk.sv
 rtl/chk/cty_rxparse_chk.sv

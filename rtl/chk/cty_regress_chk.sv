@@ -23,17 +23,14 @@ module cty_regress_chk
     input logic [    EPOCH_W-1:0] epoch_q
 );
 
-  // Hold the properties off until reset has been sampled at two clock edges.
-  // Simulation starts from random state, and Verilator can show a clock edge
-  // at time zero before the reset has acted.
-  /* verilator lint_off PROCASSINIT */
-  bit reset_entered = 1'b0;
-  bit reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always @(posedge clk) begin
-    if (!rst_n) reset_entered <= 1'b1;
-    if (reset_entered) reset_seen <= 1'b1;
-  end
+  // Qualify the properties with a sampled reset
+  bit reset_seen;
+
+  cty_chk_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   logic                          outcome;
   logic                          outcome_given_q;

@@ -26,7 +26,7 @@ def regress_sources():
                if path.name in ("cty_pkg.sv", "cty_rf.sv") or path.name.startswith("cty_regress")]
     assert "cty_regress.sv" in names, "cty_regress.sv is not in rtl/cty_tsu.f"
     checker = runner.read_filelist("rtl/chk/cty_chk.f")
-    sources += [path for path in checker if path.name == "cty_regress_chk.sv"]
+    sources += [path for path in checker if path.name in ("cty_chk_reset.sv", "cty_regress_chk.sv")]
     return sources + [HERE / "cty_regress_tb.sv"]
 
 
