@@ -23,9 +23,10 @@ def _rtl_root():
 
 
 def _build_root(build_dir):
-    """Move a build folder under CTY_BUILD_ROOT when that is set."""
+    """Move a build folder, with its bench folder, under CTY_BUILD_ROOT when that is set."""
     root = os.environ.get("CTY_BUILD_ROOT")
-    return Path(root) / Path(build_dir).name if root else Path(build_dir)
+    build_dir = Path(build_dir)
+    return Path(root) / build_dir.parent.name / build_dir.name if root else build_dir
 
 
 def read_filelist(name):
