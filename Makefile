@@ -38,7 +38,7 @@ model:
 	bash model/run.sh
 
 synth:
-	bash syn/run.sh synth
+	bash syn/run.sh synth $(DESIGNS)
 
 pnr:
 	bash syn/run.sh pnr

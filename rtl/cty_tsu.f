@@ -1,6 +1,7 @@
 rtl/cty_pkg.sv
 rtl/cty_regress_pkg.sv
 rtl/cty_sync_rst.sv
+rtl/cty_gated_reg.sv
 rtl/cty_rf.sv
 rtl/cty_timebase_cmp.sv
 rtl/cty_timebase.sv

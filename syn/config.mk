@@ -6,7 +6,7 @@ export PLATFORM        = ihp-sg13g2
 
 export SYN_DIR         := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export REPO_DIR        := $(abspath $(SYN_DIR)/..)
-export VERILOG_FILES   = $(foreach f,$(shell cat $(REPO_DIR)/rtl/cty_tsu.f),$(REPO_DIR)/$(f))
+export VERILOG_FILES   = $(foreach f,$(shell cat $(REPO_DIR)/rtl/cty_tsu_syn.f),$(REPO_DIR)/$(f))
 export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

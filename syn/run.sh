@@ -3,7 +3,8 @@
 
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
-work="${CTY_SYN_BUILD:-/tmp/cty_syn_build}"
+repo="$(cd "$here/.." && pwd)"
+work="${CTY_SYN_BUILD:-/tmp/cty_syn${repo//\//_}}"
 cores="$(nproc)"
 stage="${1:-synth}"
 units=(cty_stamp cty_rxparse cty_txins cty_flood cty_regs)
@@ -33,20 +34,25 @@ cells() {
 
 case "$stage" in
   synth)
-    echo "== synth cty_regress and cty_timebase"
-    flow cty_regress synth 1 & first=$!
-    flow cty_timebase synth 1 & second=$!
-    wait "$first" && wait "$second"
-    echo "== synth the other units and the whole block"
+    shift
+    designs=("$@")
+    if [ "${#designs[@]}" -eq 0 ]; then
+      designs=(cty_regress cty_timebase "${units[@]}" cty_tsu)
+    fi
+    echo "== synth ${designs[*]}"
     pids=()
-    for design in "${units[@]}" cty_tsu; do
+    for design in "${designs[@]}"; do
       flow "$design" synth 1 & pids+=($!)
     done
-    for pid in "${pids[@]}"; do wait "$pid"; done
-    for design in cty_regress cty_timebase "${units[@]}" cty_tsu; do
+    status=0
+    for pid in "${pids[@]}"; do wait "$pid" || status=1; done
+    [ "$status" -eq 0 ] || exit 1
+    for design in "${designs[@]}"; do
       cells "$design"
     done
-    bash "$here/slack.sh" cty_tsu "$work/cty_tsu/results/ihp-sg13g2/cty_tsu/base/1_2_yosys.v"
+    if [[ " ${designs[*]} " == *" cty_tsu "* ]]; then
+      bash "$here/slack.sh" cty_tsu "$work/cty_tsu/results/ihp-sg13g2/cty_tsu/base/1_2_yosys.v"
+    fi
     ;;
   pnr)
     echo "== pnr cty_tsu"
@@ -54,7 +60,7 @@ case "$stage" in
     grep -hE "setup|hold|slack|drc|DRC" "$work/cty_tsu/reports/ihp-sg13g2/cty_tsu/base/6_finish.rpt" | head -40 || true
     ;;
   *)
-    echo "usage: run.sh synth|pnr"
+    echo "usage: run.sh synth [design ...] | pnr"
     exit 2
     ;;
 esac
