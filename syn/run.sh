@@ -20,16 +20,33 @@ flow() {
     > "$work/$design.log" 2>&1 || { echo "flow $target failed for $design, see $work/$design.log"; return 1; }
 }
 
-# Print the cell and flop count of one synthesized design
-cells() {
+# Print cells, flops, clock gates, buffers and slack of one synthesized design
+report() {
   local design="$1"
   local stat="$work/$design/reports/ihp-sg13g2/$design/base/synth_stat.txt"
-  [ -f "$stat" ] || { echo "missing $stat"; return 1; }
-  awk -v name="$design" '
-    $NF == "cells" && total == "" { total = $1 }
-    $NF ~ /^sg13g2_dfrbp/ { flops += $1 }
-    END { if (total == "") exit 1; printf "CELLS %-14s %6d  flops %5d\n", name, total, flops }
-  ' "$stat"
+  local netlist="$work/$design/results/ihp-sg13g2/$design/base/1_2_yosys.v"
+  local counts slack
+  [ -f "$stat" ] || { echo "SYNTH $design failed: missing $stat"; return 1; }
+  [ -f "$netlist" ] || { echo "SYNTH $design failed: missing $netlist"; return 1; }
+
+  # Require the cell rows to add up to the total
+  counts="$(awk -v name="$design" '
+    $0 == "=== " name " ===" { found = 1 }
+    found && $NF == "cells" && total == "" { total = $1; next }
+    found && total != "" && $NF ~ /^sg13g2_/ {
+      sum += $1
+      if ($NF ~ /^sg13g2_s?df/) flops += $1
+      if ($NF == "sg13g2_lgcp_1") gates += $1
+      if ($NF ~ /^sg13g2_buf_/) buffers += $1
+    }
+    END {
+      if (total == "" || sum != total) exit 1
+      printf "cells %6d  flops %5d  gates %4d  buffers %5d", total, flops, gates, buffers
+    }
+  ' "$stat")" || { echo "SYNTH $design failed: cell table in $stat not parsed"; return 1; }
+
+  slack="$(bash "$here/slack.sh" "$design" "$netlist")" || { echo "$slack"; echo "SYNTH $design failed: no slack"; return 1; }
+  printf "SYNTH %-13s %s  %s\n" "$design" "$counts" "${slack#SLACK $design }"
 }
 
 case "$stage" in
@@ -46,13 +63,10 @@ case "$stage" in
     done
     status=0
     for pid in "${pids[@]}"; do wait "$pid" || status=1; done
-    [ "$status" -eq 0 ] || exit 1
     for design in "${designs[@]}"; do
-      cells "$design"
+      report "$design" || status=1
     done
-    if [[ " ${designs[*]} " == *" cty_tsu "* ]]; then
-      bash "$here/slack.sh" cty_tsu "$work/cty_tsu/results/ihp-sg13g2/cty_tsu/base/1_2_yosys.v"
-    fi
+    exit "$status"
     ;;
   pnr)
     echo "== pnr cty_tsu"
