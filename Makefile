@@ -8,8 +8,11 @@ TOP        := cty_tsu
 RTL        := $(shell cat rtl/cty_tsu.f)
 CHK        := $(shell cat rtl/chk/cty_chk.f)
 VLT        := rtl/lint.vlt
+PDK_ROOT   ?= /opt/pdk
+CELL_LIB   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GATE_SEEDS ?= 1 2 3
 
-.PHONY: all ci lint elab test model synth pnr mutants format clean
+.PHONY: all ci lint elab test model synth gates pnr mutants format clean
 
 all: lint elab test
 
@@ -40,6 +43,19 @@ model:
 synth:
 	bash syn/run.sh synth $(DESIGNS)
 
+# Simulate both views of the register group side by side with the library cell model
+gates:
+	@mkdir -p $(BUILD)/gates
+	sed 's/^module cty_gated_reg /module cty_gated_reg_gate /' rtl/syn/cty_gated_reg.sv > $(BUILD)/gates/cty_gated_reg_gate.sv
+	grep -q '^module cty_gated_reg_gate ' $(BUILD)/gates/cty_gated_reg_gate.sv
+	set -o pipefail; iverilog -g2012 -gno-specify -s cty_gated_reg_tb -o $(BUILD)/gates/tb.vvp \
+	  syn/cty_gated_reg_tb.sv rtl/cty_gated_reg.sv $(BUILD)/gates/cty_gated_reg_gate.sv \
+	  $(CELL_LIB)/sg13g2_stdcell.v $(CELL_LIB)/sg13g2_udp.v 2>&1 | { grep -v 'sorry: ifnone' || true; }
+	set -o pipefail; for seed in $(GATE_SEEDS); do \
+	  vvp -n $(BUILD)/gates/tb.vvp +seed=$$seed | tee $(BUILD)/gates/seed$$seed.log; \
+	  grep -q '^gates: PASS' $(BUILD)/gates/seed$$seed.log || exit 1; \
+	done
+
 pnr:
 	bash syn/run.sh pnr
 
@@ -47,7 +63,7 @@ mutants:
 	$(PYTHON) dv/mutants/mutants.py run
 
 format:
-	verible-verilog-format --inplace $(RTL) $(CHK) dv/tb/*.sv
+	verible-verilog-format --inplace $(RTL) $(CHK) rtl/syn/*.sv dv/tb/*.sv syn/*.sv
 
 clean:
 	rm -rf $(BUILD)
