@@ -1,13 +1,4 @@
-"""Mutation runs on copies of the RTL.
-
-draw: pick new lines with shuf on a fixed seed and append rows to
-      mutants.csv. Existing rows are never redrawn.
-run:  apply each active row to a copy of rtl/ under build/mutants/<id>/ and
-      run its catching test there. A row is killed when that test fails.
-
-The mutants are deliberate test bugs. They are applied to copies only and
-never to the product RTL.
-"""
+"""Mutation runs on copies of the RTL."""
 
 import csv
 import os
@@ -20,6 +11,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.csv")
+TABLE_PATH = TABLE.relative_to(ROOT).as_posix()
 ACTIVE = Path(__file__).with_name("active_units.txt")
 BUILD = ROOT / "build" / "mutants"
 SEED = "clarity-tsu-mutants"
@@ -98,7 +90,7 @@ def read_table():
 
 
 def write_table(rows):
-    fields = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+    fields = ["id", "unit", "kind", "file", "line", "text", "old", "new", "test"]
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs. Each row is applied to a copy of rtl/ "
                      "and run against its test; the product RTL is never changed.\n")
@@ -124,18 +116,20 @@ def draw():
     pools = {}
     for candidate in shuffled([c for c in candidates() if (c[2], str(c[3])) not in taken]):
         pools.setdefault((candidate[0], candidate[1]), []).append(candidate)
-    next_id = len(rows) + 1
+    next_id = highest_id(rows) + 1
     while any(need.values()):
         added = False
-        for unit in UNITS:
+        # Give the units with the fewest rows their turn first
+        for unit in sorted(UNITS, key=lambda u: sum(r["unit"] == u for r in rows)):
             for kind in ("control", "data"):
                 pool = pools.get((unit, kind))
                 if need[kind] <= 0 or not pool:
                     continue
                 _, _, path, number, _, old, new = pool.pop(0)
+                text = (ROOT / path).read_text().splitlines()[number - 1].strip()
                 rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind,
-                             "file": path, "line": number, "old": old, "new": new,
-                             "test": default_test(unit)})
+                             "file": path, "line": number, "text": text, "old": old,
+                             "new": new, "test": default_test(unit)})
                 need[kind] -= 1
                 next_id += 1
                 added = True
@@ -146,18 +140,24 @@ def draw():
 
 
 def apply(row, copy):
-    """Copy rtl/ and apply one row; False when its line no longer holds the text."""
+    """Copy rtl/ and apply one row; return why it can't be applied, or None."""
+    if not row.get("text"):
+        return "no line text, run relocate"
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
     target = copy / row["file"]
+    if not target.exists():
+        return "file gone, run relocate"
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index].split("//")[0]:
-        return False
+    if index >= len(lines) or lines[index].strip() != row["text"]:
+        return "line moved, run relocate"
+    if row["old"] not in lines[index].split("//")[0]:
+        return "operator not on its line"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    return True
+    return None
 
 
 def prove(row, copy):
@@ -176,8 +176,9 @@ def prove(row, copy):
 
 def run_one(row):
     copy = BUILD / row["id"]
-    if not apply(row, copy):
-        return row["id"], "line gone"
+    problem = apply(row, copy)
+    if problem:
+        return row["id"], problem
     if row["test"].startswith("eqy:"):
         return prove(row, copy)
     files = [str(copy / f) for f in (copy / "rtl/cty_tsu.f").read_text().split()]
@@ -202,6 +203,70 @@ def run_one(row):
     failed = [line.split()[1] for line in test.stdout.splitlines()
               if line.startswith("FAILED ")]
     return row["id"], "killed by " + (failed[0] if failed else "an error")
+
+
+def git(*args):
+    return subprocess.run(["git", *args], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
+
+
+def table_history():
+    """Return the committed versions of the table, oldest first, as (commit, rows)."""
+    commits = git("log", "--reverse", "--format=%H", "--", TABLE_PATH).split()
+    versions = []
+    for commit in commits:
+        text = git("show", f"{commit}:{TABLE_PATH}")
+        rows = csv.DictReader(line for line in text.splitlines() if not line.startswith("#"))
+        versions.append((commit, list(rows)))
+    return versions
+
+
+def highest_id(rows):
+    """Highest id in the table or anywhere in its history, so ids are never reused."""
+    ids = [r["id"] for r in rows] + [r["id"] for _, old in table_history() for r in old]
+    return max((int(i[1:]) for i in ids), default=0)
+
+
+def drawn_text(row, history):
+    """Text of a row's line in the commit that added the row."""
+    for commit, rows in history:
+        first = next((r for r in rows if r["id"] == row["id"]), None)
+        if first is None:
+            continue
+        lines = git("show", f"{commit}:{first['file']}").splitlines()
+        text = lines[int(first["line"]) - 1].strip()
+        if first["old"] not in text.split("//")[0]:
+            raise SystemExit(f"{row['id']}: '{first['old']}' is not on {first['file']}:"
+                             f"{first['line']} in {commit[:10]}")
+        return text
+    raise SystemExit(f"{row['id']}: not in any committed table and has no text")
+
+
+def relocate():
+    """Find each row's line by its text and update or remove the row."""
+    rows = read_table()
+    history = None
+    kept = []
+    for row in rows:
+        if not row.get("text"):
+            history = history if history is not None else table_history()
+            row["text"] = drawn_text(row, history)
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["text"]]
+        old = int(row["line"])
+        if not matches:
+            print(f"MUTANT {row['id']} removed: line gone ({row['file']}:{old} '{row['text']}')")
+            continue
+        new = min(matches, key=lambda n: (abs(n - old), n))
+        note = f", nearest of {len(matches)} matches" if len(matches) > 1 else ""
+        if new != old or note:
+            print(f"MUTANT {row['id']} {row['file']}:{old} -> {new}{note}")
+        row["line"] = new
+        kept.append(row)
+    write_table(kept)
+    print(f"relocate: {len(kept)} rows kept, {len(rows) - len(kept)} removed")
+    return 0
 
 
 def _reasons(path):
@@ -255,5 +320,10 @@ if __name__ == "__main__":
     command = sys.argv[1] if len(sys.argv) > 1 else "run"
     if command == "draw":
         draw()
-    else:
+    elif command == "relocate":
+        sys.exit(relocate())
+    elif command == "run":
         sys.exit(run())
+    else:
+        print("usage: mutants.py draw | relocate | run [id ...]")
+        sys.exit(2)
