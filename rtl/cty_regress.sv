@@ -53,9 +53,9 @@ module cty_regress
 
   // Datapath
   logic                        sum_negative;
+  logic                        no_spread;
   logic                        dx_wide;
   logic                        dy_wide;
-  logic                        dividend_wide;
   logic                        rate_fits;
   logic                        residual_worse;
   logic                        outlier;
@@ -73,13 +73,18 @@ module cty_regress
   assign point_write = flood_regress_point.valid && (flood_regress_point.epoch == flood_regress_epoch);
   assign cancel = point_write || epoch_change;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) epoch_q <= '0;
-    else if (epoch_change) epoch_q <= flood_regress_epoch;
-  end
+  cty_gated_reg #(
+      .WIDTH(EPOCH_W)
+  ) u_epoch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (epoch_change),
+      .d    (flood_regress_epoch),
+      .q    (epoch_q)
+  );
 
   // Point table
-  assign entry_new.x = flood_regress_point.x.tick[XMOD_W-1:0];
+  assign entry_new.x = flood_regress_point.x.tick[X_DROP_W+:XMOD_W];
   assign entry_new.o = point_offset;
 
   cty_rf #(
@@ -87,6 +92,7 @@ module cty_regress
       .DEPTH(TABLE_DEPTH)
   ) u_table (
       .clk       (clk),
+      .rst_n     (rst_n),
       .write_en  (point_write),
       .write_addr(write_slot_q),
       .write_data(entry_new),
@@ -98,19 +104,15 @@ module cty_regress
   assign outlier_newest = worst_slot == ref_slot_q;
 
   // Newest point registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_epoch_q  <= '0;
-      ref_id_q     <= '0;
-      ref_slot_q   <= '0;
-      write_slot_q <= '0;
-    end else if (point_write) begin
-      ref_epoch_q  <= flood_regress_point.epoch;
-      ref_id_q     <= flood_regress_point.id;
-      ref_slot_q   <= write_slot_q;
-      write_slot_q <= write_slot_q + 1'b1;
-    end
-  end
+  cty_gated_reg #(
+      .WIDTH(EPOCH_W + POINT_ID_W + 2 * SLOT_W)
+  ) u_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(point_write),
+      .d({flood_regress_point.epoch, flood_regress_point.id, write_slot_q, write_slot_q + 1'b1}),
+      .q({ref_epoch_q, ref_id_q, ref_slot_q, write_slot_q})
+  );
 
   // Flush, write and prune the table
   always_comb begin
@@ -168,9 +170,9 @@ module cty_regress
       .outlier       (outlier),
       .outlier_newest(outlier_newest),
       .sum_negative  (sum_negative),
+      .no_spread     (no_spread),
       .dx_wide       (dx_wide),
       .dy_wide       (dy_wide),
-      .dividend_wide (dividend_wide),
       .rate_fits     (rate_fits),
       .residual_worse(residual_worse),
       .sign_n        (sign_n),
@@ -200,9 +202,9 @@ module cty_regress
       .points        (points),
       .slot          (slot),
       .sum_negative  (sum_negative),
+      .no_spread     (no_spread),
       .dx_wide       (dx_wide),
       .dy_wide       (dy_wide),
-      .dividend_wide (dividend_wide),
       .rate_fits     (rate_fits),
       .residual_worse(residual_worse),
       .outlier       (outlier),

@@ -18,9 +18,9 @@ module cty_regress_alu
     input logic         [  SLOT_W-1:0] slot,
 
     output logic                   sum_negative,
+    output logic                   no_spread,
     output logic                   dx_wide,
     output logic                   dy_wide,
-    output logic                   dividend_wide,
     output logic                   rate_fits,
     output logic                   residual_worse,
     output logic                   outlier,
@@ -38,6 +38,8 @@ module cty_regress_alu
   logic   [        AIR_TIME_W-1:0] ref_t_q;
   logic   [            OMOD_W-1:0] ref_o_q;
   local_t                          apply_q;
+  local_t                          apply_d;
+  logic                            apply_en;
 
   // Shared adder
   logic   [             ACC_W-1:0] p_operand;
@@ -46,12 +48,18 @@ module cty_regress_alu
 
   // Accumulators and sums
   logic   [             ACC_W-1:0] x_q;
+  logic   [             ACC_W-1:0] x_d;
+  logic                            x_en;
   logic   [             ACC_W-1:0] y_q;
+  logic   [             ACC_W-1:0] y_d;
+  logic                            y_en;
   logic   [              S1_W-1:0] s1_q;
   logic   [              SY_W-1:0] sy_q;
   rate_t                           rate_q;
+  rate_t                           rate_d;
   rate_t                           last_rate_q;
   logic                            top_q;
+  logic                            spread_q;
   logic                            sign_n_q;
   logic                            sign_a_q;
 
@@ -65,32 +73,36 @@ module cty_regress_alu
   logic   [ACC_W-RESIDUAL_LSB-1:0] residual;
   logic   [ACC_W-RESIDUAL_LSB-1:0] residual_mag;
   logic   [           WORST_W-1:0] residual_sat;
-  logic   [           WORST_W-1:0] worst_q;
-  logic   [            SLOT_W-1:0] worst_slot_q;
-  logic                            worst_found_q;
+  worst_t                          worst_q;
+  worst_t                          worst_d;
   logic   [        QUOTIENT_W-1:0] rate_mag;
 
   // Newest point registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_x_q <= '0;
-      ref_t_q <= '0;
-      ref_o_q <= '0;
-    end else if (point_write) begin
-      ref_x_q <= point_stamp;
-      ref_t_q <= point_time;
-      ref_o_q <= sum[OMOD_W-1:0];
-    end
-  end
+  cty_gated_reg #(
+      .WIDTH(STAMP_W + AIR_TIME_W + OMOD_W)
+  ) u_ref (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (point_write),
+      .d    ({point_stamp, point_time, sum[OMOD_W-1:0]}),
+      .q    ({ref_x_q, ref_t_q, ref_o_q})
+  );
 
   assign point_offset = sum[OMOD_W-1:0];
 
   // Arrival time, then the apply instant
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) apply_q <= '0;
-    else if (point_write) apply_q <= local_time;
-    else if (ctrl.apply_load) apply_q <= sum[ACC_W-1:FRAC_W];
-  end
+  assign apply_en = point_write || ctrl.apply_load;
+  assign apply_d = point_write ? local_time : sum[ACC_W-1:FRAC_W];
+
+  cty_gated_reg #(
+      .WIDTH(LOCAL_W)
+  ) u_apply (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (apply_en),
+      .d    (apply_d),
+      .q    (apply_q)
+  );
 
   // Select adder operands
   always_comb begin
@@ -111,14 +123,14 @@ module cty_regress_alu
     case (ctrl.q_sel)
       Q_MC:       q_operand = mc;
       Q_REF_O:    q_operand = ACC_W'(ref_o_q);
-      Q_REF_XMOD: q_operand = ACC_W'(ref_x_q[PHASE_W+:XMOD_W]);
-      Q_AGE:      q_operand = ACC_W'({cfg.age_limit, AGE_UNIT_SHIFT'(0)});
+      Q_REF_XMOD: q_operand = ACC_W'(ref_x_q[PHASE_W+X_DROP_W+:XMOD_W]);
+      Q_AGE:      q_operand = ACC_W'({cfg.age_limit, (AGE_UNIT_SHIFT - X_DROP_W)'(0)});
       Q_S1:       q_operand = {{(ACC_W - S1_W) {s1_q[S1_W-1]}}, s1_q};
       Q_RATE:     q_operand = {{(ACC_W - RATE_W) {rate_q[RATE_W-1]}}, rate_q};
       Q_POINT_X:  q_operand = ACC_W'(point_stamp[OMOD_W-1:0]);
       Q_DELAY:    q_operand = {LOCAL_W'(APPLY_DELAY), FRAC_W'(0)};
       Q_REF_X:    q_operand = {ref_x_q, STAMP_SHIFT'(0)};
-      Q_REF_T:    q_operand = {ref_t_q, TIME_SHIFT'(0)};
+      Q_REF_T:    q_operand = ref_t_q;
       default:    q_operand = '0;
     endcase
   end
@@ -135,6 +147,7 @@ module cty_regress_alu
 
   assign sum_negative = sum[ACC_W];
 
+
   // Rate magnitude after rounding
   assign rate_mag = sum[QUOTIENT_W:1];
 
@@ -147,11 +160,10 @@ module cty_regress_alu
   // Flags for the sequencer
   assign dx_wide = sum[XMOD_W-1] != sum[XMOD_W-2];
   assign dy_wide = sum[OMOD_W-1] != sum[OMOD_W-2];
-  assign dividend_wide = |y_q[ACC_W-1:ACC_W-DIVIDEND_SHIFT];
   assign rate_fits = (rate_mag[QUOTIENT_W-1:QUOTIENT_W-2] == 2'b00) ||
         (sign_n_q && (rate_mag == (QUOTIENT_W'(1) << (RATE_W - 1))));
-  assign residual_worse = !worst_found_q || (residual_sat > worst_q);
-  assign outlier = worst_found_q && (worst_q >= WORST_W'(cfg.outlier_limit));
+  assign residual_worse = !worst_q.found || (residual_sat > worst_q.value);
+  assign outlier = worst_q.found && (worst_q.value >= WORST_W'(cfg.outlier_limit));
   assign sign_n = sign_n_q;
   assign sign_a = sign_a_q;
 
@@ -196,23 +208,53 @@ module cty_regress_alu
   );
 
   // Accumulator x
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) x_q <= '0;
-    else if (ctrl.x_clear) x_q <= '0;
-    else if (ctrl.x_load || (ctrl.step_x && mp[0])) x_q <= sum[ACC_W-1:0];
-    else if (ctrl.step_right) x_q <= mp[0] ? sum[ACC_W:1] : {x_q[ACC_W-1], x_q[ACC_W-1:1]};
+  always_comb begin
+    x_en = ctrl.x_clear || ctrl.x_load || (ctrl.step_x && mp[0]) || ctrl.step_right;
+    x_d  = sum[ACC_W-1:0];
+    if (ctrl.x_clear) x_d = '0;
+    else if (ctrl.step_right) x_d = mp[0] ? sum[ACC_W:1] : {x_q[ACC_W-1], x_q[ACC_W-1:1]};
   end
 
+  cty_gated_reg #(
+      .WIDTH(ACC_W)
+  ) u_x (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (x_en),
+      .d    (x_d),
+      .q    (x_q)
+  );
+
   // Accumulator y, also the divider remainder
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) y_q <= '0;
-    else if (ctrl.y_clear) y_q <= '0;
-    else if (ctrl.y_load || (ctrl.step_y && mp[0]) || (ctrl.y_commit && !sum_negative))
-      y_q <= sum[ACC_W-1:0];
-    else if (ctrl.y_load_masked) y_q <= {sum[ACC_W-1:INTERCEPT_SHIFT], INTERCEPT_SHIFT'(0)};
-    else if (ctrl.y_shift) y_q <= {y_q[ACC_W-2:0], 1'b0};
-    else if (ctrl.y_divide) y_q <= {y_q[ACC_W-2:0], divide_bit};
+  always_comb begin
+    y_en = ctrl.y_clear || ctrl.y_load || ctrl.y_load_masked || (ctrl.step_y && mp[0]) ||
+        (ctrl.y_commit && !sum_negative) || ctrl.y_shift || ctrl.y_divide;
+    y_d = {
+      sum[ACC_W-1:INTERCEPT_SHIFT],
+      sum[INTERCEPT_SHIFT-1:0] & {INTERCEPT_SHIFT{!ctrl.y_load_masked}}
+    };
+    if (ctrl.y_clear) y_d = '0;
+    else if (ctrl.y_shift || ctrl.y_divide) y_d = {y_q[ACC_W-2:0], ctrl.y_divide && divide_bit};
   end
+
+  cty_gated_reg #(
+      .WIDTH(ACC_W)
+  ) u_y (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (y_en),
+      .d    (y_d),
+      .q    (y_q)
+  );
+
+  // Flag a nonzero dx in the sum of squares, which avoids a wide zero test on D
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) spread_q <= 1'b0;
+    else if (ctrl.s1_clear) spread_q <= 1'b0;
+    else if (ctrl.step_x && mp[0]) spread_q <= 1'b1;
+  end
+
+  assign no_spread = !spread_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) top_q <= 1'b0;
@@ -230,52 +272,74 @@ module cty_regress_alu
   end
 
   // First-order sums
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s1_q <= '0;
-    else if (ctrl.s1_clear) s1_q <= '0;
-    else if (ctrl.s1_load) s1_q <= sum[S1_W-1:0];
-  end
+  cty_gated_reg #(
+      .WIDTH(S1_W)
+  ) u_s1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ctrl.s1_clear || ctrl.s1_load),
+      .d    (sum[S1_W-1:0] & {S1_W{!ctrl.s1_clear}}),
+      .q    (s1_q)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sy_q <= '0;
-    else if (ctrl.sy_clear) sy_q <= '0;
-    else if (ctrl.sy_load) sy_q <= sum[SY_W-1:0];
-  end
+  cty_gated_reg #(
+      .WIDTH(SY_W)
+  ) u_sy (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ctrl.sy_clear || ctrl.sy_load),
+      .d    (sum[SY_W-1:0] & {SY_W{!ctrl.sy_clear}}),
+      .q    (sy_q)
+  );
 
   // Rate of this fit and of the last delivered fit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rate_q <= '0;
-    else if (ctrl.rate_round) rate_q <= sum[RATE_W:1];
-    else if (ctrl.rate_sign) rate_q <= sum[RATE_W-1:0];
-    else if (ctrl.rate_keep) rate_q <= last_rate_q;
+  always_comb begin
+    rate_d = sum[RATE_W-1:0];
+    if (ctrl.rate_round) rate_d = sum[RATE_W:1];
+    else if (ctrl.rate_keep) rate_d = last_rate_q;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_rate_q <= '0;
-    else if (ctrl.last_rate_load) last_rate_q <= rate_q;
-  end
+  cty_gated_reg #(
+      .WIDTH(RATE_W)
+  ) u_rate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ctrl.rate_round || ctrl.rate_sign || ctrl.rate_keep),
+      .d    (rate_d),
+      .q    (rate_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(RATE_W)
+  ) u_last_rate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ctrl.last_rate_load),
+      .d    (rate_q),
+      .q    (last_rate_q)
+  );
 
   // Worst residual of the pass
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      worst_q       <= '0;
-      worst_slot_q  <= '0;
-      worst_found_q <= 1'b0;
-    end else if (ctrl.worst_clear) begin
-      worst_q       <= '0;
-      worst_slot_q  <= '0;
-      worst_found_q <= 1'b0;
-    end else if (ctrl.worst_update) begin
-      worst_q       <= residual_sat;
-      worst_slot_q  <= slot;
-      worst_found_q <= 1'b1;
-    end
+  always_comb begin
+    worst_d.found = !ctrl.worst_clear;
+    worst_d.slot  = ctrl.worst_clear ? '0 : slot;
+    worst_d.value = ctrl.worst_clear ? '0 : residual_sat;
   end
 
+  cty_gated_reg #(
+      .WIDTH($bits(worst_t))
+  ) u_worst (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ctrl.worst_clear || ctrl.worst_update),
+      .d    (worst_d),
+      .q    (worst_q)
+  );
+
   // Worst slot and fit fields
-  assign worst_slot = worst_slot_q;
+  assign worst_slot = worst_q.slot;
   assign rate       = rate_q;
   assign apply_at   = apply_q;
-  assign target     = x_q[ACC_W-1:TIME_SHIFT];
+  assign target     = x_q;
 
 endmodule

@@ -1,10 +1,10 @@
 // Regression multiplier operands
 
 module cty_regress_mul #(
-    parameter int unsigned ACC_W = 72,
-    parameter int unsigned MULTIPLIER_W = 37,
+    parameter int unsigned ACC_W = 64,
+    parameter int unsigned MULTIPLIER_W = 31,
     parameter int unsigned OFFSET_W = 33,
-    parameter int unsigned DELTA_W = 34
+    parameter int unsigned DELTA_W = 27
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,10 +44,15 @@ module cty_regress_mul #(
     if (mc_load_delta) mc_d = {{(ACC_W - DELTA_W) {sum[DELTA_W-1]}}, sum[DELTA_W-1:0]};
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mc <= '0;
-    else if (mc_en) mc <= mc_d;
-  end
+  cty_gated_reg #(
+      .WIDTH(ACC_W)
+  ) u_mc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (mc_en),
+      .d    (mc_d),
+      .q    (mc)
+  );
 
   // Multiplier, shifted right with sign, or collecting quotient bits from the right
   always_comb begin
@@ -59,9 +64,14 @@ module cty_regress_mul #(
     if (mp_quotient) mp_d = {mp[MULTIPLIER_W-2:0], quotient_bit};
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mp <= '0;
-    else if (mp_en) mp <= mp_d;
-  end
+  cty_gated_reg #(
+      .WIDTH(MULTIPLIER_W)
+  ) u_mp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (mp_en),
+      .d    (mp_d),
+      .q    (mp)
+  );
 
 endmodule

@@ -5,37 +5,38 @@ package cty_regress_pkg;
   import cty_pkg::*;
 
   // Datapath widths
-  localparam int unsigned ACC_W = 72;
-  localparam int unsigned XMOD_W = 35;
+  localparam int unsigned ACC_W = 64;
+  localparam int unsigned X_DROP_W = 7;
+  localparam int unsigned XMOD_W = 35 - X_DROP_W;
   localparam int unsigned OMOD_W = 33;
-  localparam int unsigned DX_W = 34;
-  localparam int unsigned S1_W = 37;
-  localparam int unsigned SY_W = 35;
-  localparam int unsigned MP_W = 37;
+  localparam int unsigned DX_W = XMOD_W - 1;
+  localparam int unsigned S1_W = DX_W + POINTS_W - 1;
+  localparam int unsigned SY_W = OMOD_W + POINTS_W - 2;
+  localparam int unsigned MP_W = RATE_W + 1;
   localparam int unsigned SLOT_W = $clog2(TABLE_DEPTH);
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned WORST_W = 32;
 
   // Fixed-point positions
-  localparam int unsigned FRAC_W = 24;
-  localparam int unsigned TIME_SHIFT = FRAC_W - AIR_FRAC_W;
+  localparam int unsigned FRAC_W = AIR_FRAC_W;
   localparam int unsigned STAMP_SHIFT = FRAC_W - PHASE_W;
   localparam int unsigned OFFSET_LSB = AIR_FRAC_W - PHASE_W;
-  localparam int unsigned RESIDUAL_LSB = NT_FRAC_W - PHASE_W;
-  localparam int unsigned INTERCEPT_SHIFT = NT_FRAC_W - FRAC_W;
+  localparam int unsigned UNIT_FRAC_W = NT_FRAC_W - X_DROP_W;
+  localparam int unsigned RESIDUAL_LSB = UNIT_FRAC_W - PHASE_W;
+  localparam int unsigned INTERCEPT_SHIFT = UNIT_FRAC_W - FRAC_W;
   localparam int unsigned QUOTIENT_W = RATE_W + 1;
-  localparam int unsigned DIVIDEND_SHIFT = 4;
+  localparam int unsigned DIVISOR_SHIFT = PHASE_W + X_DROP_W + QUOTIENT_W - NT_FRAC_W - 1;
   localparam int unsigned RATE_STEPS = NT_FRAC_W;
 
   // Loop lengths
   localparam int unsigned COUNT_STEPS = POINTS_W;
   localparam int unsigned DIVIDE_STEPS = ACC_W - INTERCEPT_SHIFT;
-  localparam int unsigned OFFSET_STEPS = RESIDUAL_LSB - INTERCEPT_SHIFT + 1;
+  localparam int unsigned OFFSET_STEPS = FRAC_W - PHASE_W + 1;
   localparam int unsigned SCALE_STEPS = INTERCEPT_SHIFT + 1;
 
   // Multiplier constants
   localparam logic [MP_W-1:0] SY_SCALE = MP_W'(1) << RESIDUAL_LSB;
-  localparam logic [MP_W-1:0] OFFSET_SCALE = MP_W'(1) << (RESIDUAL_LSB - INTERCEPT_SHIFT);
+  localparam logic [MP_W-1:0] OFFSET_SCALE = MP_W'(1) << (FRAC_W - PHASE_W);
   localparam logic [MP_W-1:0] RESIDUAL_SCALE = MP_W'(1) << INTERCEPT_SHIFT;
 
   // Table entry
@@ -43,6 +44,13 @@ package cty_regress_pkg;
     logic [XMOD_W-1:0] x;
     logic [OMOD_W-1:0] o;
   } entry_t;
+
+  // Worst residual of a pass
+  typedef struct packed {
+    logic               found;
+    logic [SLOT_W-1:0]  slot;
+    logic [WORST_W-1:0] value;
+  } worst_t;
 
   // Sequencer states
   typedef enum logic [5:0] {

@@ -17,9 +17,9 @@ module cty_regress_seq
 
     // Datapath flags
     input logic sum_negative,
+    input logic no_spread,
     input logic dx_wide,
     input logic dy_wide,
-    input logic dividend_wide,
     input logic rate_fits,
     input logic residual_worse,
     input logic sign_n,
@@ -190,11 +190,12 @@ module cty_regress_seq
           end
         end
 
-        // A suspect that cannot be judged against four points is let go
+        // A suspect that cannot be judged against four points is let go, and
+        // points without spread in x (a single point among them) keep the rate
         SUM_DONE: begin
           suspect_drop = !refit_q && suspect && (points_q < POINTS_W'(4));
           if (points_q == '0) state_base = DROP;
-          else if (points_q == POINTS_W'(1)) state_base = RATE_KEEP;
+          else if (no_spread) state_base = RATE_KEEP;
           else state_base = SXX_COPY;
         end
 
@@ -263,7 +264,7 @@ module cty_regress_seq
           if (step_last) state_base = DIV_COPY;
         end
 
-        // Divide |N| * 2^35 by D for the rate and one rounding bit
+        // Divide |N| * 2^31 by D * 2^3 for the rate and one rounding bit
         DIV_COPY: begin
           ctrl.p_sel        = P_Y;
           ctrl.mc_load_full = 1'b1;
@@ -284,13 +285,16 @@ module cty_regress_seq
           ctrl.p_sel         = P_X;
           ctrl.mc_load_full  = 1'b1;
           ctrl.mp_load_const = 1'b1;
-          if (dividend_wide) state_base = DROP;
-          else state_base = DIV_PRESHIFT;
+          state_base         = DIV_PRESHIFT;
         end
 
+        // Double the divisor in x and mc together
         DIV_PRESHIFT: begin
-          ctrl.y_shift = 1'b1;
-          count_clear  = count_q == COUNT_W'(DIVIDEND_SHIFT - 1);
+          ctrl.p_sel        = P_X;
+          ctrl.q_sel        = Q_MC;
+          ctrl.x_load       = 1'b1;
+          ctrl.mc_load_full = 1'b1;
+          count_clear       = count_q == COUNT_W'(DIVISOR_SHIFT - 1);
           if (count_clear) state_base = DIV_CHECK;
         end
 
@@ -344,7 +348,7 @@ module cty_regress_seq
           state_base = INT_LOAD;
         end
 
-        // Intercept a = (Sy * 2^34 - b * S1) / n, kept as |a| in 2^-24 tick
+        // Intercept a = (Sy * 2^27 - b * S1) / n, kept as |a| in 2^-16 tick
         INT_LOAD: begin
           ctrl.p_sel         = P_SY;
           ctrl.mc_load_full  = 1'b1;
@@ -411,7 +415,7 @@ module cty_regress_seq
           end
         end
 
-        // Residual r = dy * 2^34 - a * 2^16 - b * dx in 2^-40 tick
+        // Residual r = dy * 2^27 - a * 2^17 - b * dx in 2^-33 tick
         RES_COPY: begin
           ctrl.p_sel        = P_Y;
           ctrl.mc_load_full = 1'b1;
@@ -509,7 +513,7 @@ module cty_regress_seq
           end
         end
 
-        // Target = A + o_new + a + b * (A - x_new) in 2^-24 tick
+        // Target = A + o_new + a + b * (A - x_new) in 2^-16 tick
         TGT_APPLY: begin
           ctrl.p_sel      = P_APPLY;
           ctrl.q_sel      = Q_DELAY;

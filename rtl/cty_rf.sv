@@ -6,6 +6,7 @@ module cty_rf #(
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              write_en,
     input  logic [ADDR_W-1:0] write_addr,
     input  logic [ WIDTH-1:0] write_data,
@@ -15,9 +16,17 @@ module cty_rf #(
 
   logic [WIDTH-1:0] mem_q[DEPTH];
 
-  // Storage has no reset, because every reader checks its own valid bit first
-  always_ff @(posedge clk) begin
-    if (write_en) mem_q[write_addr] <= write_data;
+  // Rows as gated groups
+  for (genvar row = 0; row < DEPTH; row++) begin : g_row
+    cty_gated_reg #(
+        .WIDTH(WIDTH)
+    ) u_row (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (write_en && (write_addr == ADDR_W'(row))),
+        .d    (write_data),
+        .q    (mem_q[row])
+    );
   end
 
   assign read_data = mem_q[read_addr];

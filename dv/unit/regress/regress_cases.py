@@ -18,6 +18,8 @@ AGE_DEFAULT = 0x1_DCD6
 AGE_UNIT = 1 << 16
 OUTLIER_DEFAULT = 512
 TICK_NS = 12.5
+# The fit sees x in units of 2^7 ticks, that is stamp >> 13.
+X_UNIT_SHIFT = 13
 TEN_SECONDS = 800_000_000
 NOISE_TICKS = 20.0 / TICK_NS
 RATE_TOL_PPM = 0.01
@@ -53,13 +55,14 @@ class Point:
 
 
 class Line:
-    """A fitted line relative to a reference point."""
+    """A fitted line relative to a reference point; rate is None when the rate was kept."""
 
-    def __init__(self, ref, rate, intercept, points):
+    def __init__(self, ref, rate, intercept, points, slope=None):
         self.ref = ref
         self.rate = rate
         self.intercept = intercept
         self.points = points
+        self.slope = rate if slope is None else slope
 
 
 class RegressModel:
@@ -92,15 +95,18 @@ class RegressModel:
 
     def fit(self, points, newest):
         if len(points) == 1:
-            return Line(newest, None, 0.0, list(points))
+            return Line(newest, None, 0.0, list(points), self.rate)
         dx = np.array([p.dx(newest) for p in points])
         dy = np.array([p.dy(newest) for p in points])
+        if len({p.x >> X_UNIT_SHIFT for p in points}) == 1:
+            # No spread at the resolution of x: keep the rate, fit the offset
+            return Line(newest, None, float(np.mean(dy - self.rate * dx)), list(points), self.rate)
         rate, intercept = np.polyfit(dx, dy, 1)
         return Line(newest, float(rate), float(intercept), list(points))
 
     @staticmethod
     def residuals(line):
-        return [(p.dy(line.ref) - line.intercept - line.rate * p.dx(line.ref)) * 64.0
+        return [(p.dy(line.ref) - line.intercept - line.slope * p.dx(line.ref)) * 64.0
                 for p in line.points]
 
     def add(self, point):
@@ -456,6 +462,7 @@ async def run_outliers(dut, seed, errors, steps=None, count=9):
         assert fit is not None, f"point {k}: no fit{' (newest point held as suspect)' if suspect else ''}"
         if line.rate is not None:
             check_fit(bench.log, fit, line, model, f"point {k}{' suspect' if suspect else ''} ")
+    bench.log.info("LATENCY max=%d cycles over %d fits", max(bench.latencies), len(bench.latencies))
 
 
 @cocotb.test()
@@ -474,6 +481,60 @@ async def test_outlier_newest_point(dut):
 async def test_outlier_step(dut):
     """A time step confirmed by the next point restarts the line on two points."""
     await run_outliers(dut, 305, errors={}, steps={k: 1000.0 for k in range(7, 11)}, count=11)
+
+
+@cocotb.test()
+async def test_outlier_full_table(dut):
+    """A newest point 40 ticks off with eight points in the table gives the longest fit."""
+    await run_outliers(dut, 306, errors={8: 40.0}, count=10)
+
+
+@cocotb.test()
+async def test_outlier_step_full_table(dut):
+    """A time step confirmed by the next point with a full table."""
+    await run_outliers(dut, 307, errors={}, steps={k: 1000.0 for k in range(8, 11)}, count=11)
+
+
+@cocotb.test()
+async def test_close_points(dut):
+    """Two points in one 128-tick unit of x keep the last rate and fit only the offset."""
+    bench = Bench(dut)
+    await bench.start(epoch=11)
+    scenario = Scenario(909, 0x0600_0000_0000, skew=-23e-6, noise=0.0)
+    model = RegressModel()
+    for k in range(3):
+        point = scenario.point(k * TEN_SECONDS, bench.next_id())
+        line = model.add(point)
+        _, fit = await bench.point_and_fit(point, scenario.arrival(point))
+        assert fit is not None, f"point {k}: no fit"
+    previous = fit.rate
+    assert previous != 0, "no rate fitted before the close points"
+
+    # Start a new epoch with two points 40 ticks apart in one unit of x
+    await bench.set_epoch(12)
+    model.flush()
+    elapsed = 3 * TEN_SECONDS
+    while (scenario.point(elapsed).x >> X_UNIT_SHIFT) != (scenario.point(elapsed + 40).x >> X_UNIT_SHIFT):
+        elapsed += 16
+    for k, gap in enumerate((0, 40)):
+        point = scenario.point(elapsed + gap, bench.next_id(), error=0.3 * k)
+        line = model.add(point)
+        drops = int(dut.drop_count.value)
+        _, fit = await bench.point_and_fit(point, scenario.arrival(point))
+        assert fit is not None, f"close point {k}: no fit"
+        assert int(dut.drop_count.value) == drops, f"close point {k}: dropped"
+        assert fit.points == k + 1, f"close point {k}: fit used {fit.points} points"
+        assert fit.rate == previous, f"close point {k}: rate {fit.rate}, previous {previous}"
+        error = abs(prediction_error(fit, line, previous / 2.0**RATE_FRAC, 0)) * TICK_NS
+        bench.log.info("close point %d: n=%d rate kept, offset error %.3f ns", k, fit.points, error)
+        assert error <= PRED_TOL_NS, f"close point {k}: offset off by {error:.3f} ns"
+
+    # Fit a rate again once a point ten seconds later arrives
+    point = scenario.point(elapsed + TEN_SECONDS, bench.next_id())
+    line = model.add(point)
+    _, fit = await bench.point_and_fit(point, scenario.arrival(point))
+    assert fit is not None, "no fit after the close points"
+    check_fit(bench.log, fit, line, model, "after close points ")
 
 
 # Rate out of the field

@@ -23,7 +23,7 @@ def regress_sources():
     """The package, the register file, every cty_regress file and its checker."""
     names = [path.name for path in runner.read_filelist("rtl/cty_tsu.f")]
     sources = [path for path in runner.read_filelist("rtl/cty_tsu.f")
-               if path.name in ("cty_pkg.sv", "cty_rf.sv") or path.name.startswith("cty_regress")]
+               if path.name in ("cty_pkg.sv", "cty_gated_reg.sv", "cty_rf.sv") or path.name.startswith("cty_regress")]
     assert "cty_regress.sv" in names, "cty_regress.sv is not in rtl/cty_tsu.f"
     checker = runner.read_filelist("rtl/chk/cty_chk.f")
     sources += [path for path in checker if path.name in ("cty_chk_reset.sv", "cty_regress_chk.sv")]
