@@ -156,3 +156,190 @@ attempt, and accepts cca_abort only while ``active`` up to and including the
 capture cycle. While TMPL_LEN is outside 3 to 16, cty_txins takes a request
 and ends it at once with the one-cycle ``rejected`` event, without raising
 valid, and cty_flood treats the frame as ended without a retry or a count.
+
+Regression datapath
+-------------------
+
+cty_regress computes every fit on one 64-bit adder. A product is formed by
+shift and add over the multiplier register, one bit per cycle, and both
+divisions (the rate by D and the intercept by n) are restoring loops on the
+same adder. The fit works on differences from the newest point, so the
+table keeps only the low bits of each point and the newest point is kept in
+full.
+
+Widths
+~~~~~~
+
+The stamp x enters the fit in units of 2\ :sup:`7` ticks and the offset
+o = T − x in 1/64 tick. Both the table entries and the newest point are
+truncated the same way, so the newest point has dx = 0 exactly. The
+truncation adds an error of less than b × 2\ :sup:`7` ticks to the line at
+the newest point, which is 0.005 tick at 40 ppm and 0.06 tick at 480 ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - width
+     - unit
+     - reason
+   * - x in the table
+     - 28 bits
+     - 2\ :sup:`7` ticks
+     - x modulo 2\ :sup:`35` ticks, one bit above the dx range
+   * - o in the table
+     - 33 bits
+     - 1/64 tick
+     - o modulo 2\ :sup:`33`, one bit above the dy range
+   * - dx
+     - 27 bits signed
+     - 2\ :sup:`7` ticks
+     - ±2\ :sup:`33` ticks, above the default AGE_LIMIT of 100 s
+   * - dy
+     - 32 bits signed
+     - 1/64 tick
+     - ±2\ :sup:`31`/64 ticks, wider points are dropped
+   * - Σdx, Σdy
+     - 30 and 35 bits
+     -
+     - eight values of dx and dy
+   * - Σdx², Σdx·dy, D = nΣdx² − (Σdx)², N = nΣdx·dy − ΣdxΣdy
+     - 64 bits
+     -
+     - D < 2\ :sup:`58`, and \|N\| ≤ √(D·(nΣdy² − (Σdy)²)) < 2\ :sup:`63`
+   * - multiplier register
+     - 31 bits
+     -
+     - the rate with its sign, Σdx, and the quotient with its rounding bit
+   * - rate quotient
+     - 31 bits
+     - 2\ :sup:`-41` per tick
+     - \|N\| · 2\ :sup:`31` / (8D), rounded to the 30-bit field
+   * - intercept a
+     - 64 bits, kept to 2\ :sup:`-16` tick
+     - 2\ :sup:`-33` tick
+     - Σdy · 2\ :sup:`27` − b · Σdx, divided by n
+   * - residual
+     - 64 bits, compared in 1/64 tick
+     - 2\ :sup:`-33` tick
+     - saturated to 32 bits for the worst-point search
+   * - target
+     - 64 bits
+     - 2\ :sup:`-16` tick
+     - the 48.16 target of the fit
+
+The number of dropped x bits and the offset unit were chosen by applying
+the truncations in NumPy to the scenarios of the numerics test
+(test_numerics: eight points 10 s apart, 20 ns RMS noise, 40 seeds) and to
+20 seeds of the same scenario at ±480 ppm. The table gives the worst error
+of the offset predicted 10 s ahead over all fits with n ≥ 2. Seven dropped
+bits is the least for which N stays within 64 bits with offsets in 1/64 tick,
+and it keeps the error at ±40 ppm where it was with whole ticks. Offsets in
+1/32 or 1/16 tick would narrow dy and the table by one or two bits but
+raise the two-point error several times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - dropped x bits
+     - offset unit
+     - ±40 ppm
+     - ±480 ppm
+   * - 0
+     - 1/64 tick
+     - 0.184 ns
+     - 0.18 ns
+   * - 6
+     - 1/64 tick
+     - 0.184 ns
+     - 0.37 ns
+   * - 7
+     - 1/64 tick
+     - 0.184 ns
+     - 0.66 ns
+   * - 8
+     - 1/64 tick
+     - 0.184 ns
+     - 1.13 ns
+   * - 10
+     - 1/64 tick
+     - 0.320 ns
+     - 5.03 ns
+   * - 7
+     - 1/32 tick
+     - 0.488 ns
+     - 0.67 ns
+   * - 6
+     - 1/16 tick
+     - 0.864 ns
+     - 1.06 ns
+
+Register groups
+~~~~~~~~~~~~~~~
+
+Every group below is an instance of cty_gated_reg, so in the netlist it is
+one clock gate driving flops without enables. The table rows are built from
+the same wrapper inside cty_rf. The remaining 38 flops (the table valid
+bits, the suspect flag and slot, the sequencer state and counters, three
+sign flags and the remainder of the divider by n) have per-bit or mixed
+enables or load every cycle, and stay plain flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - loads on
+   * - table row (eight groups)
+     - 61 each
+     - a point written to that slot
+   * - newest point x, T and o
+     - 151
+     - a point written
+   * - newest point epoch, id and slot, next write slot
+     - 22
+     - a point written
+   * - current epoch
+     - 8
+     - an epoch change
+   * - arrival time, then apply instant
+     - 48
+     - a point written, the apply step
+   * - accumulators x and y
+     - 64 each
+     - a clear, load, shift or multiply step
+   * - multiplicand and multiplier
+     - 64 and 31
+     - a load or multiply step
+   * - Σdx and Σdy
+     - 30 and 35
+     - a clear or sum step
+   * - rate of the fit, rate of the last delivered fit
+     - 30 each
+     - the rounding, sign or keep step, a delivered fit with n ≥ 2
+   * - worst residual with its slot
+     - 36
+     - the start of a residual pass, a worse residual
+
+Area and fit latency
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth DESIGNS=cty_regress`` gives 6,013 cells with 1,140 flops and
+21 clock gates, against 9,135 cells and 1,232 flops before the register
+groups were gated and the datapath narrowed, so the unit is within its guide
+of 6,500 cells. The buffers went from 968 to 451 cells and the other
+logic from 6,935 to 4,401 cells. The logic lost the hold multiplexers of
+the 1,101 gated flops, and the adder, accumulators and operand multiplexers
+went from 72 to 64 bits and the table entries from 68 to 61 bits. The cell
+count moves by a few hundred cells between small RTL changes,
+because the area mapping is sensitive to the netlist structure. The worst
+setup slack of the synthesized unit at the slow corner, without wires and
+with ideal clocks (syn/slack.sh on the synthesis netlist), is 3.09 ns at
+80 MHz.
+
+The longest fit in the regression unit tests takes 1,990 cycles from the
+point to the fit: eight points and a refit of seven after the newest point
+was held as a suspect (test_outlier_full_table and
+test_outlier_step_full_table). The fit then leads its apply instant by
+2,013 cycles, against the required 200 and the budget of 3,800 cycles for
+the fit.

@@ -600,20 +600,30 @@ with o = T − x.
   of the frame's last PSDU byte. A newer point restarts the fit, so only the
   newest fit is applied.
 * Points older than AGE_LIMIT × 2\ :sup:`16` ticks relative to the newest
-  (x_new − x above the limit, in whole ticks) are dropped first. A point whose offset differs from the newest by more
+  are dropped first. The test is made on x truncated to units of 2\ :sup:`7`
+  ticks, so a point is dropped when ⌊x\ :sub:`new`/2\ :sup:`7`⌋ − ⌊x/2\ :sup:`7`⌋
+  exceeds AGE_LIMIT × 2\ :sup:`9`, which keeps the limit to within
+  128 ticks. A point whose offset differs from the newest by more
   than ±2\ :sup:`31`/64 ticks is dropped.
+* The fit uses x in the same units of 2\ :sup:`7` ticks and the offsets in
+  1/64 tick. The rate and the target then agree with a float64 least-squares
+  fit of the exact points to within the numerics targets (rate within
+  0.01 ppm, offset 10 s ahead within 2 ns, at ±40 ppm).
 * With n = 1 the rate of the last delivered fit is kept (zero after reset,
-  and kept across an epoch change) and only the offset is fitted.
+  and kept across an epoch change) and only the offset is fitted. The same
+  holds for n ≥ 2 points whose ⌊x/2\ :sup:`7`⌋ are all equal, because they
+  have no spread at the resolution of the fit.
 * The table is a circular buffer of eight slots. A point removed as an
   outlier or by age leaves its slot empty until the circular write reaches
   it again, so a fit can use fewer than eight points although eight were
   received.
-* With n ≥ 4, the point with the largest residual is examined. If its
-  residual exceeds OUTLIER_LIMIT (1/64 tick), it is removed and the line is
-  refitted once. If that point is the newest, it is kept aside as a suspect
-  and the fit uses the older points. If the next newest point is also the
-  worst outlier while a suspect is kept, the older points are dropped and
-  the line is fitted to the suspect and the newest point. Otherwise the
+* With n ≥ 4, the point with the largest residual is examined, with
+  residuals taken in units of 1/64 tick. If its residual exceeds
+  OUTLIER_LIMIT (1/64 tick), it is removed and the line is refitted once.
+  If that point is the newest, it is kept aside as a suspect and the fit
+  uses the older points. If the next newest point is also the worst
+  outlier while a suspect is kept, the older points are dropped and the
+  line is fitted to the suspect and the newest point. Otherwise the
   suspect is discarded. A fit made without a suspect newest point is
   delivered normally and carries that point's id, so the point's relay is
   released by it.
