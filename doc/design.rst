@@ -341,5 +341,5 @@ The longest fit in the regression unit tests takes 1,990 cycles from the
 point to the fit: eight points and a refit of seven after the newest point
 was held as a suspect (test_outlier_full_table and
 test_outlier_step_full_table). The fit then leads its apply instant by
-2,013 cycles, against the required 200 and the budget of 3,800 cycles for
+2,010 cycles, against the required 200 and the budget of 3,800 cycles for
 the fit.
