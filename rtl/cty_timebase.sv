@@ -45,6 +45,31 @@ module cty_timebase
   localparam int unsigned PHASE_POS = NT_FRAC_W - PHASE_W;
   localparam int unsigned TARGET_PAD = NT_FRAC_W - AIR_FRAC_W;
   localparam int unsigned FRAC_SUM_W = NT_FRAC_W + 2;
+  localparam int unsigned FRAC_SPLIT = FRAC_SUM_W / 2;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0]    epoch;
+    logic [POINT_ID_W-1:0] id;
+    logic                  lockable;
+    rate_t                 rate;
+    air_time_t             target;
+  } pend_fit_t;
+
+  typedef struct packed {
+    logic [SLEW_TERM_W-1:0] term;
+    logic                   carry;
+  } slew_t;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0]    epoch;
+    logic [POINT_ID_W-1:0] id;
+  } fit_ref_t;
+
+  typedef struct packed {
+    logic phase;
+    logic shift;
+    logic alarm;
+  } error_range_t;
 
   typedef enum logic [1:0] {
     SLEW_IDLE,
@@ -59,23 +84,20 @@ module cty_timebase
 
   logic                                                  pend_valid_q;
   logic                                                  pend_valid_d;
-  logic             [     EPOCH_W-1:0]                   pend_epoch_q;
-  logic             [  POINT_ID_W-1:0]                   pend_id_q;
-  logic                                                  pend_lockable_q;
-  rate_t                                                 pend_rate_q;
+  pend_fit_t                                             pend_q;
+  pend_fit_t                                             pend_d;
   logic             [     DELAY_W-1:0]                   pend_delay_q;
   logic             [     DELAY_W-1:0]                   pend_delay_d;
-  air_time_t                                             pend_target_q;
+  logic                                                  pend_due_q;
   logic                                                  pend_stale;
   logic                                                  apply;
   logic                                                  step;
 
   rate_t                                                 rate_q;
   rate_t                                                 rate_d;
-  logic             [ SLEW_TERM_W-1:0]                   slew_q;
-  logic             [ SLEW_TERM_W-1:0]                   slew_d;
-  logic                                                  slew_carry_q;
-  logic                                                  slew_carry_d;
+  slew_t                                                 slew_q;
+  slew_t                                                 slew_d;
+  logic                                                  slew_load;
   logic             [ SLEW_TERM_W-1:0]                   slew_now;
   logic                                                  slew_carry_now;
   nt_t                                                   base;
@@ -85,9 +107,14 @@ module cty_timebase
   local_t                                                tick_plus_two;
 
   logic signed      [        NT_W-1:0]                   error;
+  error_range_t                                          high_ones;
+  error_range_t                                          high_zeros;
   logic                                                  error_big;
-  logic                                                  error_sign;
-  logic             [ ALARM_MAG_W-1:0]                   error_magnitude;
+  logic             [ ALARM_MAG_W-1:0]                   alarm_limit;
+  logic             [ ALARM_MAG_W-1:0]                   alarm_limit_inverted;
+  logic             [ ALARM_MAG_W-1:0]                   error_field_inverted;
+  logic             [   ALARM_MAG_W:0]                   alarm_positive;
+  logic             [   ALARM_MAG_W:0]                   alarm_negative;
   logic                                                  error_ok;
   logic signed      [ PHASE_ERR_W-1:0]                   phase_err_d;
   logic signed      [ PHASE_ERR_W-1:0]                   phase_err_q;
@@ -99,11 +126,13 @@ module cty_timebase
   logic                                                  shift_big_q;
   logic             [SLEW_SHIFT_W-1:0]                   slew_shift_q;
   logic             [    WINDOW_W-1:0]                   count_q;
-  logic             [    WINDOW_W-1:0]                   window_mask;
   logic                                                  capture;
+  logic             [    WINDOW_W-1:0]                   window_mask;
   logic                                                  window_end;
   logic             [     ERROR_W-2:0]                   shift_magnitude;
   logic             [  SLEW_MAX_W-1:0]                   shift_upper;
+  logic             [  SLEW_MAX_W-1:0]                   slew_max_inverted;
+  logic             [    SLEW_MAX_W:0]                   clamp_margin;
   logic                                                  slew_clamp;
   logic             [ SLEW_TERM_W-1:0]                   slew_term;
 
@@ -120,7 +149,9 @@ module cty_timebase
   logic                                                  pulse_q;
 
   timebase_events_t                                      events_q;
-  fit_event_t                                            flood_fit_q;
+  logic                                                  applied_q;
+  fit_ref_t                                              applied_fit;
+  fit_ref_t                                              applied_fit_q;
 
   // Advance or preset the local counter
   always_comb begin
@@ -131,8 +162,8 @@ module cty_timebase
   end
 
   // Pending fit
-  assign pend_stale = pend_epoch_q != flood_timebase_epoch;
-  assign apply = pend_valid_q && !pend_stale && pend_delay_q == '0;
+  assign pend_stale = pend_q.epoch != flood_timebase_epoch;
+  assign apply = pend_valid_q && !pend_stale && pend_due_q;
   assign step = apply && !locked_q;
 
   always_comb begin
@@ -145,77 +176,129 @@ module cty_timebase
     end
   end
 
-  // Count down to the apply instant, starting from apply_at - local - 1
+  // Count down to the apply instant, starting from apply_at - local - 1.
+  // The zero test is registered ahead to keep it off the network-time adder.
   always_comb begin
-    pend_delay_d = pend_delay_q - 1'b1;
+    pend_delay_d = DELAY_W'(ripple_add(AIR_TIME_W'(pend_delay_q), '1, 1'b0));
     if (regress_timebase_fit.valid) begin
-      pend_delay_d = regress_timebase_fit.apply_at[DELAY_W-1:0] + ~local_q[DELAY_W-1:0];
+      pend_delay_d = DELAY_W'(ripple_add(
+        AIR_TIME_W'(regress_timebase_fit.apply_at[DELAY_W-1:0]),
+        AIR_TIME_W'(~local_q[DELAY_W-1:0]),
+        1'b0
+      ));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_valid_q    <= 1'b0;
-      pend_epoch_q    <= '0;
-      pend_id_q       <= '0;
-      pend_lockable_q <= 1'b0;
-      pend_rate_q     <= '0;
-      pend_delay_q    <= '0;
-      pend_target_q   <= '0;
+      pend_valid_q <= 1'b0;
+      pend_delay_q <= '0;
+      pend_due_q   <= 1'b0;
     end else begin
       pend_valid_q <= pend_valid_d;
       pend_delay_q <= pend_delay_d;
-      if (regress_timebase_fit.valid) begin
-        pend_epoch_q    <= regress_timebase_fit.epoch;
-        pend_id_q       <= regress_timebase_fit.id;
-        pend_lockable_q <= regress_timebase_fit.points >= POINTS_W'(2);
-        pend_rate_q     <= regress_timebase_fit.rate;
-        pend_target_q   <= regress_timebase_fit.target;
-      end
+      pend_due_q   <= pend_delay_d == '0;
     end
   end
 
-  // Phase error of the apply cycle
-  assign error = {pend_target_q, TARGET_PAD'(0)} - nt_q;
-  assign error_big = !(&error[NT_W-1:ERROR_W-1] || !(|error[NT_W-1:ERROR_W-1]));
+  // Hold the pending fit
+  assign pend_d.epoch = regress_timebase_fit.epoch;
+  assign pend_d.id = regress_timebase_fit.id;
+  assign pend_d.lockable = |regress_timebase_fit.points[POINTS_W-1:1];
+  assign pend_d.rate = regress_timebase_fit.rate;
+  assign pend_d.target = regress_timebase_fit.target;
 
-  // Compare |e| with the alarm limit; ~e_int < PHASE_ALARM covers the negative side exactly
-  assign error_sign = error[NT_W-1];
-  assign error_magnitude = error[ALARM_POS-:ALARM_MAG_W] ^ {ALARM_MAG_W{error_sign}};
-  assign error_ok = (&error[NT_W-1:ALARM_POS] || !(|error[NT_W-1:ALARM_POS]))
-      && (error_magnitude < ALARM_MAG_W'(regs_timebase_cfg.phase_alarm)
-      || (!error_sign && error_magnitude == ALARM_MAG_W'(regs_timebase_cfg.phase_alarm)
-      && error[NT_FRAC_W-1:0] == '0));
+  cty_gated_reg #(
+      .WIDTH($bits(pend_fit_t))
+  ) u_pend (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (regress_timebase_fit.valid),
+      .d    (pend_d),
+      .q    (pend_q)
+  );
+
+  // Phase error of the apply cycle
+  always_comb begin
+    logic [NT_W-1:0] target_wide;
+    logic borrow;
+    target_wide = {pend_q.target, TARGET_PAD'(0)};
+    borrow = 1'b1;
+    for (int i = 0; i < NT_W; i++) begin
+      error[i] = target_wide[i] ^ !nt_q[i] ^ borrow;
+      borrow   = (target_wide[i] & !nt_q[i]) | (borrow & (target_wide[i] ^ !nt_q[i]));
+    end
+  end
+
+  // Find the upper bits that are all ones or all zeros, nested for the three range tests.
+  // The sign comes last out of the borrow chain, so the tests avoid fanning it out.
+  assign high_ones.phase = &error[NT_W-1:PHASE_POS+PHASE_ERR_W-1];
+  assign high_ones.shift = high_ones.phase && &error[PHASE_POS+PHASE_ERR_W-2:ERROR_W-1];
+  assign high_ones.alarm = high_ones.shift && &error[ERROR_W-2:ALARM_POS];
+  assign high_zeros.phase = !(|error[NT_W-1:PHASE_POS+PHASE_ERR_W-1]);
+  assign high_zeros.shift = high_zeros.phase && !(|error[PHASE_POS+PHASE_ERR_W-2:ERROR_W-1]);
+  assign high_zeros.alarm = high_zeros.shift && !(|error[ERROR_W-2:ALARM_POS]);
+  assign error_big = !high_ones.shift && !high_zeros.shift;
+
+  // Compare |e| with the alarm limit on both signs; ~e_int < PHASE_ALARM covers the negative side exactly
+  assign alarm_limit = ALARM_MAG_W'(regs_timebase_cfg.phase_alarm);
+  assign alarm_limit_inverted = ~alarm_limit;
+  assign error_field_inverted = ~error[ALARM_POS-:ALARM_MAG_W];
+  assign alarm_positive = (ALARM_MAG_W + 1)'(ripple_add(
+      AIR_TIME_W'(error[ALARM_POS-:ALARM_MAG_W]), AIR_TIME_W'(alarm_limit_inverted), 1'b1
+  ));
+  assign alarm_negative = (ALARM_MAG_W + 1)'(ripple_add(
+      AIR_TIME_W'(error_field_inverted), AIR_TIME_W'(alarm_limit_inverted), 1'b1
+  ));
+  assign error_ok = (high_zeros.alarm && (!alarm_positive[ALARM_MAG_W]
+      || (error[ALARM_POS-:ALARM_MAG_W] == alarm_limit && error[NT_FRAC_W-1:0] == '0)))
+      || (high_ones.alarm && !alarm_negative[ALARM_MAG_W]);
 
   // Saturate e in 1/64 tick
   always_comb begin
     phase_err_d = error[PHASE_POS+:PHASE_ERR_W];
-    if (!(&error[NT_W-1:PHASE_POS+PHASE_ERR_W-1] || !(|error[NT_W-1:PHASE_POS+PHASE_ERR_W-1])))
-    begin
+    if (!high_ones.phase && !high_zeros.phase) begin
       phase_err_d = {error[NT_W-1], {(PHASE_ERR_W - 1) {!error[NT_W-1]}}};
     end
   end
 
   // Lock from a fit or from becoming root; relock wins
   assign locked_d = !regs_timebase_cmd.relock
-      && (locked_q || flood_timebase_root || (apply && pend_lockable_q));
+      && (locked_q || flood_timebase_root || (apply && pend_q.lockable));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      locked_q    <= 1'b0;
-      phase_ok_q  <= 1'b1;
-      phase_err_q <= '0;
-      rate_q      <= '0;
+      locked_q   <= 1'b0;
+      phase_ok_q <= 1'b1;
     end else begin
       locked_q <= locked_d;
       // Count a step as a zero phase error, since NT then equals the target
       if (apply) begin
-        phase_ok_q  <= error_ok || !locked_q;
-        phase_err_q <= phase_err_d;
-        rate_q      <= rate_d;
+        phase_ok_q <= error_ok || !locked_q;
       end
     end
   end
+
+  // Keep the rate and the phase error of the applied fit
+  cty_gated_reg #(
+      .WIDTH(RATE_W)
+  ) u_rate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (apply),
+      .d    (pend_q.rate),
+      .q    (rate_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(PHASE_ERR_W)
+  ) u_phase_err (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (apply),
+      .d    (phase_err_d),
+      .q    (phase_err_q)
+  );
 
   // Shift e right once per cycle until SLEW_SHIFT is reached
   assign capture = slew_state_q == SLEW_SHIFT && count_q[SLEW_SHIFT_W-1:0] == slew_shift_q;
@@ -225,9 +308,13 @@ module cty_timebase
   // Clamp the shifted error to SLEW_MAX on its magnitude; ~v >= M is the same test as v < -M
   assign shift_magnitude = shift_q[ERROR_W-2:0] ^ {(ERROR_W - 1) {shift_q[ERROR_W-1]}};
   assign shift_upper = shift_magnitude[SLEW_POS+:SLEW_MAX_W];
+  assign slew_max_inverted = ~regs_timebase_cfg.slew_max;
+  assign clamp_margin = (SLEW_MAX_W + 1)'(ripple_add(
+      AIR_TIME_W'(shift_upper), AIR_TIME_W'(slew_max_inverted), 1'b1
+  ));
   assign slew_clamp = shift_big_q || |shift_magnitude[ERROR_W-2:SLEW_POS+SLEW_MAX_W]
-      || shift_upper > regs_timebase_cfg.slew_max || (shift_upper == regs_timebase_cfg.slew_max
-      && (shift_q[ERROR_W-1] || |shift_magnitude[SLEW_POS-1:0]));
+      || (clamp_margin[SLEW_MAX_W] && (clamp_margin[SLEW_MAX_W-1:0] != '0
+      || shift_q[ERROR_W-1] || |shift_magnitude[SLEW_POS-1:0]));
 
   // Form -SLEW_MAX as its complement plus the carry into the rate add
   always_comb begin
@@ -237,42 +324,45 @@ module cty_timebase
     end
   end
 
-  // Slew term for the following ticks
+  // Slew state; an apply ends the window of the previous slew
   always_comb begin
-    slew_d = slew_q;
-    slew_carry_d = slew_carry_q;
     slew_state_d = slew_state_q;
     if (capture) begin
-      slew_d = slew_term;
-      slew_carry_d = slew_clamp && shift_q[ERROR_W-1];
       slew_state_d = SLEW_ACTIVE;
     end
     if (window_end) begin
-      slew_d = '0;
-      slew_carry_d = 1'b0;
       slew_state_d = SLEW_IDLE;
     end
     if (apply) begin
-      slew_d = '0;
-      slew_carry_d = 1'b0;
       slew_state_d = locked_q ? SLEW_SHIFT : SLEW_IDLE;
     end
   end
+
+  // Load the slew term at capture and clear it at the window end or an apply
+  assign slew_load = capture || window_end || apply;
+  assign slew_d.term = slew_term & {SLEW_TERM_W{capture && !apply}};
+  assign slew_d.carry = slew_clamp && shift_q[ERROR_W-1] && capture && !apply;
+
+  cty_gated_reg #(
+      .WIDTH($bits(slew_t))
+  ) u_slew (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (slew_load),
+      .d    (slew_d),
+      .q    (slew_q)
+  );
 
   // The shift register runs freely outside the shift phase because nothing reads it there
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_state_q <= SLEW_IDLE;
-      slew_q       <= '0;
-      slew_carry_q <= 1'b0;
       shift_q      <= '0;
       shift_big_q  <= 1'b0;
       slew_shift_q <= '0;
       count_q      <= '0;
     end else begin
       slew_state_q <= slew_state_d;
-      slew_q       <= slew_d;
-      slew_carry_q <= slew_carry_d;
       if (apply) begin
         shift_q      <= {error[NT_W-1], error[ERROR_W-2:0]};
         shift_big_q  <= error_big;
@@ -280,31 +370,54 @@ module cty_timebase
       end else begin
         shift_q <= shift_q >>> 1;
       end
-      count_q <= (apply || capture) ? '0 : count_q + 1'b1;
+      count_q <= (apply || capture) ? '0 : WINDOW_W'(ripple_add(AIR_TIME_W'(count_q), '0, 1'b1));
     end
   end
 
   // Network time; a step adds the tick of the apply edge to the target
-  assign base = step ? {pend_target_q, TARGET_PAD'(0)} : nt_q;
-  assign rate_d = apply ? pend_rate_q : rate_q;
+  assign base = step ? {pend_q.target, TARGET_PAD'(0)} : nt_q;
+  assign rate_d = apply ? pend_q.rate : rate_q;
 
   // Leave the old slew out of the apply cycle, because its window ends there
-  assign slew_now = slew_q & {SLEW_TERM_W{!apply}};
-  assign slew_carry_now = slew_carry_q && !apply;
+  assign slew_now = slew_q.term & {SLEW_TERM_W{!apply}};
+  assign slew_carry_now = slew_q.carry && !apply;
   assign frac_rate = FRAC_SUM_W'(rate_d);
   assign frac_slew = FRAC_SUM_W'($signed(slew_now));
 
-  // Reduce the three fraction terms with one carry-save row, then ripple
+  // Reduce the three fraction terms with one carry-save row, then ripple.
+  // The upper half is formed for both carries and selected, to keep the tick
+  // update inside the cycle.
   always_comb begin
-    logic carry;
+    logic                  carry;
+    logic                  carry_zero;
+    logic                  carry_one;
     logic [FRAC_SUM_W-1:0] save_sum;
     logic [FRAC_SUM_W-1:0] save_carry;
+    logic [FRAC_SUM_W-1:0] propagate;
+    logic [FRAC_SUM_W-1:0] generate_bit;
+    logic [FRAC_SUM_W-1:0] sum_zero;
+    logic [FRAC_SUM_W-1:0] sum_one;
     save_sum = {2'b00, base.frac} ^ frac_rate ^ frac_slew;
     save_carry = (({2'b00, base.frac} & frac_rate) | (({2'b00, base.frac} | frac_rate) & frac_slew)) << 1;
+    propagate = save_sum ^ save_carry;
+    generate_bit = save_sum & save_carry;
     carry = slew_carry_now;
-    for (int i = 0; i < FRAC_SUM_W; i++) begin
-      frac_sum[i] = save_sum[i] ^ save_carry[i] ^ carry;
-      carry = (save_sum[i] & save_carry[i]) | (carry & (save_sum[i] ^ save_carry[i]));
+    for (int i = 0; i < FRAC_SPLIT; i++) begin
+      frac_sum[i] = propagate[i] ^ carry;
+      carry = generate_bit[i] | (carry & propagate[i]);
+    end
+    carry_zero = 1'b0;
+    carry_one  = 1'b1;
+    sum_zero   = '0;
+    sum_one    = '0;
+    for (int i = FRAC_SPLIT; i < FRAC_SUM_W; i++) begin
+      sum_zero[i] = propagate[i] ^ carry_zero;
+      sum_one[i]  = propagate[i] ^ carry_one;
+      carry_zero  = generate_bit[i] | (carry_zero & propagate[i]);
+      carry_one   = generate_bit[i] | (carry_one & propagate[i]);
+    end
+    for (int i = FRAC_SPLIT; i < FRAC_SUM_W; i++) begin
+      frac_sum[i] = carry ? sum_one[i] : sum_zero[i];
     end
   end
 
@@ -335,7 +448,7 @@ module cty_timebase
   end
 
   // Compare channels on NT rounded to the nearest tick
-  assign nt_nearest = nt_q.tick + LOCAL_W'(nt_q.frac[NT_FRAC_W-1]);
+  assign nt_nearest = local_t'(ripple_add(AIR_TIME_W'(nt_q.tick), '0, nt_q.frac[NT_FRAC_W-1]));
 
   for (genvar channel = 0; channel < NUM_CMP; channel++) begin : g_cmp
     cty_timebase_cmp u_cmp (
@@ -360,7 +473,7 @@ module cty_timebase
   always_comb begin
     pulse_count_d = pulse_count_q;
     if (pulse_count_q != '0) begin
-      pulse_count_d = pulse_count_q - 1'b1;
+      pulse_count_d = PULSE_W'(ripple_add(AIR_TIME_W'(pulse_count_q), '1, 1'b0));
     end
     if (cmp_fire[0]) begin
       pulse_count_d = regs_timebase_cfg.pulse_width;
@@ -380,24 +493,38 @@ module cty_timebase
   // Register events and the fit outcome
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      events_q    <= '0;
-      flood_fit_q <= '0;
+      events_q  <= '0;
+      applied_q <= 1'b0;
     end else begin
       events_q.lock        <= locked_d && !locked_q;
       events_q.phase_alarm <= apply && locked_q && !error_ok;
       events_q.step        <= step;
       events_q.cmp_fire    <= cmp_fire;
-      flood_fit_q.applied  <= apply;
-      flood_fit_q.dropped  <= 1'b0;
-      flood_fit_q.epoch    <= pend_epoch_q & {EPOCH_W{apply}};
-      flood_fit_q.id       <= pend_id_q & {POINT_ID_W{apply}};
+      applied_q            <= apply;
     end
   end
+
+  // Keep the epoch and point of the last applied fit; flood reads them with applied only
+  assign applied_fit.epoch = pend_q.epoch;
+  assign applied_fit.id = pend_q.id;
+
+  cty_gated_reg #(
+      .WIDTH($bits(fit_ref_t))
+  ) u_applied_fit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (apply),
+      .d    (applied_fit),
+      .q    (applied_fit_q)
+  );
 
   // Outputs
   assign timebase_all_local = local_q;
   assign timebase_stamp_network_time = nt_q[NT_W-1-:AIR_TIME_W];
-  assign timebase_flood_fit = flood_fit_q;
+  assign timebase_flood_fit.applied = applied_q;
+  assign timebase_flood_fit.dropped = 1'b0;
+  assign timebase_flood_fit.epoch = applied_fit_q.epoch;
+  assign timebase_flood_fit.id = applied_fit_q.id;
   assign timebase_flood_state.locked = locked_q;
   assign timebase_flood_state.in_sync = locked_q && phase_ok_q;
   assign timebase_regs_events = events_q;

@@ -21,49 +21,66 @@ module cty_timebase_cmp
 
   localparam int unsigned HI_W = LOCAL_W - APB_DATA_W;
 
-  local_t                    value_q;
-  local_t                    value_d;
+  logic   [  APB_DATA_W-1:0] value_lo_q;
+  logic   [  APB_DATA_W-1:0] value_lo_d;
+  logic                      value_lo_load;
+  logic   [        HI_W-1:0] value_hi_q;
+  logic   [        HI_W-1:0] value_hi_d;
+  logic                      value_hi_load;
   local_t                    distance;
-  logic   [  CMP_PERIOD_W:0] low_sum;
+  logic   [    APB_DATA_W:0] low_sum;
   logic   [        HI_W-1:0] high_plus_one;
-  local_t                    reload;
   logic   [CMP_PERIOD_W-1:0] period_q;
   logic                      armed_q;
   logic                      armed_d;
 
   // Fire once NT + 1/2 has reached the value
-  assign distance = local_t'(ripple_add(AIR_TIME_W'(nt_nearest), AIR_TIME_W'(~value_q), 1'b1));
+  assign distance = local_t'(ripple_add(
+      AIR_TIME_W'(nt_nearest), AIR_TIME_W'(~{value_hi_q, value_lo_q}), 1'b1
+  ));
   assign fire = armed_q && !distance[LOCAL_W-1];
 
-  // Reload by the period; the adder passes the value through when idle.
-  // The high word is incremented ahead and selected, to keep the path from fire short.
-  always_comb begin
-    logic [CMP_PERIOD_W-1:0] addend;
-    logic carry;
-    addend = period_q & {CMP_PERIOD_W{fire}};
-    carry  = 1'b0;
-    for (int i = 0; i < CMP_PERIOD_W; i++) begin
-      low_sum[i] = value_q[i] ^ addend[i] ^ carry;
-      carry = (value_q[i] & addend[i]) | (carry & (value_q[i] ^ addend[i]));
-    end
-    low_sum[CMP_PERIOD_W] = carry;
-  end
+  // Form the reloaded words ahead of the fire, so that fire only drives the enables
+  assign low_sum = (APB_DATA_W + 1)'(ripple_add(
+      AIR_TIME_W'(value_lo_q), AIR_TIME_W'(period_q), 1'b0
+  ));
+  assign high_plus_one = HI_W'(ripple_add(AIR_TIME_W'(value_hi_q), '0, 1'b1));
 
-  assign high_plus_one = value_q[LOCAL_W-1:CMP_PERIOD_W] + 1'b1;
-  assign reload[CMP_PERIOD_W-1:0] = low_sum[CMP_PERIOD_W-1:0];
-  assign reload[LOCAL_W-1:CMP_PERIOD_W] = low_sum[CMP_PERIOD_W]
-      ? high_plus_one : value_q[LOCAL_W-1:CMP_PERIOD_W];
+  // Load a word on a fire or a host write; the write replaces the reloaded word
+  assign value_lo_load = fire || lo_write;
+  assign value_lo_d = lo_write ? wdata : low_sum[APB_DATA_W-1:0];
+  assign value_hi_load = (fire && low_sum[APB_DATA_W]) || hi_write;
+  assign value_hi_d = hi_write ? wdata[HI_W-1:0] : high_plus_one;
 
-  // Overlay host writes on the reloaded value
-  always_comb begin
-    value_d = reload;
-    if (lo_write) begin
-      value_d[APB_DATA_W-1:0] = wdata;
-    end
-    if (hi_write) begin
-      value_d[LOCAL_W-1:APB_DATA_W] = wdata[HI_W-1:0];
-    end
-  end
+  cty_gated_reg #(
+      .WIDTH(APB_DATA_W)
+  ) u_value_lo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (value_lo_load),
+      .d    (value_lo_d),
+      .q    (value_lo_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(HI_W)
+  ) u_value_hi (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (value_hi_load),
+      .d    (value_hi_d),
+      .q    (value_hi_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(CMP_PERIOD_W)
+  ) u_period (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (period_write),
+      .d    (wdata),
+      .q    (period_q)
+  );
 
   // Disarm a one-shot, then host write, then step
   always_comb begin
@@ -81,19 +98,13 @@ module cty_timebase_cmp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      value_q  <= '0;
-      period_q <= '0;
-      armed_q  <= 1'b0;
+      armed_q <= 1'b0;
     end else begin
-      value_q <= value_d;
-      if (period_write) begin
-        period_q <= wdata;
-      end
       armed_q <= armed_d;
     end
   end
 
-  assign value  = value_q;
+  assign value  = {value_hi_q, value_lo_q};
   assign period = period_q;
   assign armed  = armed_q;
 
