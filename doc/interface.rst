@@ -164,6 +164,9 @@ the local counter reads N gives the stamp::
 
    rx_stamp = N * 64 - p - L_rx          (mod 2^54, in 1/64 tick)
 
+L\ :sub:`rx` is the RX_LATENCY value in effect in the cycle of the SFD
+strobe.
+
 TX stamps
 ~~~~~~~~~
 

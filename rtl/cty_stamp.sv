@@ -33,6 +33,7 @@ module cty_stamp
 );
 
   localparam int unsigned DELAY_W = CAL_W - PHASE_W;
+  localparam int unsigned OFFSET_W = CAL_W + 1;
   localparam int unsigned FRACTION_SHIFT = AIR_FRAC_W - PHASE_W;
 
   typedef enum logic [1:0] {
@@ -45,73 +46,72 @@ module cty_stamp
   typedef logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] age_matrix_t;
 
   // Queue entries
-  entry_state_e                entry_state_q     [QUEUE_DEPTH];
-  logic                        entry_tx_q        [QUEUE_DEPTH];
-  logic          [  TAG_W-1:0] entry_tag_q       [QUEUE_DEPTH];
-  stamp_t                      entry_stamp_q     [QUEUE_DEPTH];
+  entry_state_e                 entry_state_q     [QUEUE_DEPTH];
+  logic                         entry_tx_q        [QUEUE_DEPTH];
+  logic          [   TAG_W-1:0] entry_tag_q       [QUEUE_DEPTH];
+  stamp_t                       entry_stamp_q     [QUEUE_DEPTH];
 
   // older_q[i][j], kept for i < j only, is set when entry i was allocated before entry j
-  age_matrix_t                 older_q;
+  age_matrix_t                  older_q;
 
-  entry_mask_t                 free_mask;
-  entry_mask_t                 pending_mask;
-  entry_mask_t                 ready_mask;
-  entry_mask_t                 pending_tx_mask;
-  entry_mask_t                 head_select;
-  entry_mask_t                 pop_select;
-  entry_mask_t                 verdict_hit;
-  entry_mask_t                 available;
-  entry_mask_t                 ready_left;
-  entry_mask_t                 tx_available;
-  entry_mask_t                 tx_ready_left;
-  entry_mask_t                 rx_select;
-  entry_mask_t                 tx_select;
-  entry_mask_t                 becomes_ready;
-  entry_mask_t                 becomes_free;
-  entry_mask_t                 stamp_write;
+  entry_mask_t                  free_mask;
+  entry_mask_t                  pending_mask;
+  entry_mask_t                  ready_mask;
+  entry_mask_t                  pending_tx_mask;
+  entry_mask_t                  head_select;
+  entry_mask_t                  pop_select;
+  entry_mask_t                  verdict_hit;
+  entry_mask_t                  available;
+  entry_mask_t                  ready_left;
+  entry_mask_t                  tx_available;
+  entry_mask_t                  tx_ready_left;
+  entry_mask_t                  rx_select;
+  entry_mask_t                  tx_select;
+  entry_mask_t                  becomes_ready;
+  entry_mask_t                  becomes_free;
+  entry_mask_t                  stamp_write;
 
   // RX capture
-  logic          [  TAG_W-1:0] rx_tag_q;
-  rx_start_t                   start_q;
-  logic                        rx_take;
-  logic          [PHASE_W-1:0] rx_phase_q;
-  entry_mask_t                 rx_write_select_q;
-  logic                        rx_write;
+  logic          [   TAG_W-1:0] rx_tag_q;
+  rx_start_t                    start_q;
+  logic                         rx_take;
+  logic          [OFFSET_W-1:0] rx_offset_d;
+  logic          [OFFSET_W-1:0] rx_offset_q;
+  entry_mask_t                  rx_write_select_q;
+  logic                         rx_write;
 
   // TX capture
-  logic                        tx_started_q;
-  logic                        tx_captured_q;
-  logic                        tx_waiting_q;
-  logic                        tx_deferred_q;
-  logic          [DELAY_W-1:0] tx_count_q;
-  logic          [DELAY_W-1:0] tx_count_d;
-  logic                        tx_take;
-  logic                        tx_allocate;
-  logic                        abort_take;
-  logic                        capture;
-  logic                        tx_write;
-  logic          [DELAY_W-1:0] tx_delay;
+  logic                         tx_started_q;
+  logic                         tx_captured_q;
+  logic                         tx_waiting_q;
+  logic                         tx_deferred_q;
+  logic          [ DELAY_W-1:0] tx_count_q;
+  logic          [ DELAY_W-1:0] tx_count_d;
+  logic                         tx_count_load;
+  logic                         tx_take;
+  logic                         tx_allocate;
+  logic                         abort_take;
+  logic                         capture;
+  logic                         tx_write;
+  logic          [ DELAY_W-1:0] tx_delay;
 
   // Shared stamp adder
-  logic          [STAMP_W-1:0] stamp_base;
-  logic          [STAMP_W-1:0] stamp_operand;
-  logic          [STAMP_W-1:0] stamp_phase;
-  logic          [STAMP_W-1:0] partial_sum;
-  logic          [STAMP_W-1:0] partial_carry;
-  stamp_t                      write_stamp;
+  logic          [ STAMP_W-1:0] stamp_base;
+  logic          [ STAMP_W-1:0] stamp_operand;
+  stamp_t                       write_stamp;
+  stamp_t                       verdict_stamp;
 
   // Verdict and flood hand-over
-  logic                        verdict_take;
-  stamp_t                      verdict_stamp;
-  logic                        sync_valid_q;
-  logic                        sync_found_q;
-  stamp_t                      sync_stamp_q;
+  logic                         verdict_take;
+  logic                         sync_valid_q;
+  logic                         sync_found_q;
+  stamp_t                       sync_stamp_q;
 
   // Events
-  logic                        rx_overwrite;
-  logic                        tx_overwrite;
-  logic                        radio_error;
-  stamp_events_t               events_q;
+  logic                         rx_overwrite;
+  logic                         tx_overwrite;
+  logic                         radio_error;
+  stamp_events_t                events_q;
 
   // Pick the oldest entry of a mask
   function automatic entry_mask_t oldest_of(entry_mask_t mask, age_matrix_t older);
@@ -128,7 +128,14 @@ module cty_stamp
 
   // Pick the lowest entry of a mask
   function automatic entry_mask_t lowest_of(entry_mask_t mask);
-    return mask & (~mask + 1'b1);
+    entry_mask_t lowest;
+    logic        taken;
+    taken = 1'b0;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      lowest[i] = mask[i] && !taken;
+      taken = taken || mask[i];
+    end
+    return lowest;
   endfunction
 
   // Decode entry states
@@ -141,36 +148,29 @@ module cty_stamp
     end
   end
 
+  // Sum the RX offset L_rx + 64 + p in the SFD cycle
+  assign rx_offset_d = OFFSET_W'(ripple_add(
+      AIR_TIME_W'(regs_stamp_cfg.rx_latency), AIR_TIME_W'({1'b1, radio_stamp_phase}), 1'b0
+  ));
+
   // Compute the stamp to write
-  // The RX stamp is written in the cycle after the SFD from the registered
-  // phase, which keeps the radio inputs off the adder. The local counter has
-  // moved on by one tick then, so 64 is added to the phase before it is
-  // subtracted. The TX stamp is written in the capture cycle, where the local
-  // counter has reached the whole ticks of the latency, so only the fraction
-  // is added. An RX write in that cycle takes the adder, and the TX write then
-  // waits with the tick taken back by the negative count of cycles waited.
+  // The RX stamp is written in the cycle after the SFD, so the local counter
+  // has moved on by one tick and the offset holds 64 more than the phase. The
+  // TX stamp is written in the capture cycle, where the local counter has
+  // reached the whole ticks of the latency, so only the fraction is added. An
+  // RX write in that cycle takes the adder, and the TX write then waits with
+  // the tick taken back by the negative count of cycles waited.
   always_comb begin
     stamp_base = {timebase_stamp_local, PHASE_W'(0)};
     if (rx_write) begin
-      stamp_operand = ~STAMP_W'(regs_stamp_cfg.rx_latency);
-      stamp_phase   = ~STAMP_W'({1'b1, rx_phase_q});
+      stamp_operand = {{(STAMP_W - OFFSET_W) {1'b1}}, ~rx_offset_q};
     end else begin
       stamp_operand = {
         LOCAL_W'($signed(tx_deferred_q ? tx_count_q : '0)), regs_stamp_cfg.tx_latency[PHASE_W-1:0]
       };
-      stamp_phase = '0;
     end
-
-    // Reduce three terms with one carry-save row, then ripple
-    partial_sum = stamp_base ^ stamp_operand ^ stamp_phase;
-    partial_carry = {
-      (stamp_base[STAMP_W-2:0] & stamp_operand[STAMP_W-2:0]) |
-      (stamp_base[STAMP_W-2:0] & stamp_phase[STAMP_W-2:0]) |
-      (stamp_operand[STAMP_W-2:0] & stamp_phase[STAMP_W-2:0]),
-      rx_write
-    };
     write_stamp =
-        STAMP_W'(ripple_add(AIR_TIME_W'(partial_sum), AIR_TIME_W'(partial_carry), rx_write));
+        STAMP_W'(ripple_add(AIR_TIME_W'(stamp_base), AIR_TIME_W'(stamp_operand), rx_write));
 
     tx_delay = regs_stamp_cfg.tx_latency[CAL_W-1:PHASE_W];
   end
@@ -267,14 +267,16 @@ module cty_stamp
   end
 
   // Write the RX stamp after allocation and the TX stamp at capture
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) entry_stamp_q[i] <= '0;
-    end else begin
-      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-        if (stamp_write[i]) entry_stamp_q[i] <= write_stamp;
-      end
-    end
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_stamp
+    cty_gated_reg #(
+        .WIDTH(STAMP_W)
+    ) u_stamp (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (stamp_write[i]),
+        .d    (write_stamp),
+        .q    (entry_stamp_q[i])
+    );
   end
 
   // Age a new entry behind every other, RX ahead of TX
@@ -301,25 +303,42 @@ module cty_stamp
     end else begin
       start_q.valid <= rx_take;
       start_q.tag   <= rx_tag_q;
-      if (rx_take) rx_tag_q <= rx_tag_q + 1'b1;
+      if (rx_take) rx_tag_q <= TAG_W'(ripple_add(AIR_TIME_W'(rx_tag_q), '0, 1'b1));
     end
   end
 
-  // Hold the phase and the entry for the RX write
+  // Hold the offset and the entry for the RX write
+  cty_gated_reg #(
+      .WIDTH(OFFSET_W)
+  ) u_rx_offset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (rx_take),
+      .d    (rx_offset_d),
+      .q    (rx_offset_q)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_phase_q        <= '0;
       rx_write_select_q <= '0;
     end else begin
-      if (rx_take) rx_phase_q <= radio_stamp_phase;
       rx_write_select_q <= rx_select;
     end
   end
 
   // Count down to zero in the capture cycle, then below zero while the write waits
-  always_comb begin
-    tx_count_d = ripple_add(AIR_TIME_W'(tx_take ? tx_delay : tx_count_q), '1, 1'b0) [DELAY_W-1:0];
-  end
+  assign tx_count_d = DELAY_W'(ripple_add(AIR_TIME_W'(tx_take ? tx_delay : tx_count_q), '1, 1'b0));
+  assign tx_count_load = tx_take || tx_waiting_q || tx_deferred_q;
+
+  cty_gated_reg #(
+      .WIDTH(DELAY_W)
+  ) u_tx_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (tx_count_load),
+      .d    (tx_count_d),
+      .q    (tx_count_q)
+  );
 
   // Track the TX attempt
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,7 +347,6 @@ module cty_stamp
       tx_captured_q <= 1'b0;
       tx_waiting_q  <= 1'b0;
       tx_deferred_q <= 1'b0;
-      tx_count_q    <= '0;
     end else begin
       tx_deferred_q <= ((capture && !abort_take) || tx_deferred_q) && rx_write;
       if (!txins_stamp_state.active || abort_take) begin
@@ -341,7 +359,6 @@ module cty_stamp
         if (tx_take) tx_waiting_q <= tx_delay != '0;
         else if (capture) tx_waiting_q <= 1'b0;
       end
-      if (tx_take || tx_waiting_q || tx_deferred_q) tx_count_q <= tx_count_d;
     end
   end
 

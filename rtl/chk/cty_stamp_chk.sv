@@ -3,25 +3,33 @@
 module cty_stamp_chk
   import cty_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     regs_stamp_enable,
-    input logic                     rx_take,
-    input logic                     tx_allocate,
-    input logic                     abort_take,
-    input logic                     verdict_take,
-    input logic                     txins_done,
-    input logic                     tx_deferred,
-    input logic   [QUEUE_DEPTH-1:0] pending_mask,
-    input logic   [QUEUE_DEPTH-1:0] pending_tx_mask,
-    input logic   [QUEUE_DEPTH-1:0] verdict_hit,
-    input logic   [QUEUE_DEPTH-1:0] head_select,
-    input logic   [QUEUE_DEPTH-1:0] rx_select,
-    input logic   [QUEUE_DEPTH-1:0] tx_select,
-    input logic   [QUEUE_DEPTH-1:0] rx_write_select,
-    input logic   [QUEUE_DEPTH-1:0] stamp_write,
-    input logic   [      TAG_W-1:0] entry_tag_q      [QUEUE_DEPTH],
-    input stamp_t                   entry_stamp_q    [QUEUE_DEPTH]
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         regs_stamp_enable,
+    input logic                         rx_take,
+    input logic                         tx_allocate,
+    input logic                         abort_take,
+    input logic                         verdict_take,
+    input logic                         txins_done,
+    input logic                         tx_deferred,
+    input logic       [QUEUE_DEPTH-1:0] pending_mask,
+    input logic       [QUEUE_DEPTH-1:0] pending_tx_mask,
+    input logic       [QUEUE_DEPTH-1:0] verdict_hit,
+    input logic       [QUEUE_DEPTH-1:0] head_select,
+    input logic       [QUEUE_DEPTH-1:0] rx_select,
+    input logic       [QUEUE_DEPTH-1:0] tx_select,
+    input logic       [QUEUE_DEPTH-1:0] rx_write_select,
+    input logic       [QUEUE_DEPTH-1:0] stamp_write,
+    input logic       [      TAG_W-1:0] entry_tag_q      [QUEUE_DEPTH],
+    input stamp_t                       entry_stamp_q    [QUEUE_DEPTH],
+    input local_t                       local_time,
+    input logic       [    PHASE_W-1:0] sfd_phase,
+    input stamp_cfg_t                   cfg,
+    input logic                         sync_valid,
+    input logic                         sync_found,
+    input stamp_t                       sync_stamp,
+    input logic                         head_valid,
+    input stamp_t                       head_stamp
 );
 
   // Qualify the properties with a sampled reset
@@ -34,6 +42,13 @@ module cty_stamp_chk
   );
 
   logic   [QUEUE_DEPTH-1:0]            released;
+  stamp_t                              sfd_stamp_q;
+  stamp_t [QUEUE_DEPTH-1:0]            expected_q;
+  logic   [QUEUE_DEPTH-1:0]            written_q;
+  stamp_t                              head_expected;
+  stamp_t                              verdict_expected;
+  stamp_t                              verdict_expected_q;
+  logic                                verdict_written_q;
   logic   [QUEUE_DEPTH-1:0][TAG_W-1:0] tags;
   stamp_t [QUEUE_DEPTH-1:0]            stamps;
 
@@ -44,6 +59,39 @@ module cty_stamp_chk
           (pending_tx_mask[i] && (abort_take || txins_done));
       tags[i] = entry_tag_q[i];
       stamps[i] = entry_stamp_q[i];
+    end
+  end
+
+  // Model the corrected stamp of every entry from the SFD or tx_start cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_stamp_q        <= '0;
+      expected_q         <= '0;
+      written_q          <= '0;
+      verdict_expected_q <= '0;
+      verdict_written_q  <= 1'b0;
+    end else begin
+      if (rx_take) begin
+        sfd_stamp_q <= {local_time, PHASE_W'(0)} - STAMP_W'(sfd_phase) - STAMP_W'(cfg.rx_latency);
+      end
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        if (rx_select[i] || tx_select[i]) written_q[i] <= 1'b0;
+        if (tx_select[i]) expected_q[i] <= {local_time, PHASE_W'(0)} + STAMP_W'(cfg.tx_latency);
+        if (rx_write_select[i]) expected_q[i] <= sfd_stamp_q;
+        if (stamp_write[i]) written_q[i] <= 1'b1;
+      end
+      verdict_expected_q <= verdict_expected;
+      verdict_written_q  <= (verdict_hit & ~written_q) == '0;
+    end
+  end
+
+  // Select the model stamps of the head and of the verdict's entry
+  always_comb begin
+    head_expected = '0;
+    verdict_expected = '0;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (head_select[i]) head_expected = head_expected | expected_q[i];
+      if (verdict_hit[i]) verdict_expected = verdict_expected | expected_q[i];
     end
   end
 
@@ -112,6 +160,19 @@ module cty_stamp_chk
     ));
   end
 
+  // Hand out corrected stamps only, to the host at the head and to flood with the verdict
+  a_head_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_valid |-> (head_select & ~written_q) == '0 && head_stamp == head_expected);
+
+  a_verdict_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      verdict_take |-> (verdict_hit & ~written_q) == '0);
+
+  a_flood_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      sync_valid && sync_found |-> verdict_written_q && sync_stamp == verdict_expected_q);
+
   // Write a waiting TX stamp before its entry can become the head
   a_tx_written_first :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(tx_deferred && txins_done));
@@ -137,5 +198,13 @@ bind cty_stamp cty_stamp_chk u_cty_stamp_chk (
     .rx_write_select  (rx_write_select_q),
     .stamp_write      (stamp_write),
     .entry_tag_q      (entry_tag_q),
-    .entry_stamp_q    (entry_stamp_q)
+    .entry_stamp_q    (entry_stamp_q),
+    .local_time       (timebase_stamp_local),
+    .sfd_phase        (radio_stamp_phase),
+    .cfg              (regs_stamp_cfg),
+    .sync_valid       (stamp_flood_sync.valid),
+    .sync_found       (stamp_flood_sync.stamp_found),
+    .sync_stamp       (stamp_flood_sync.stamp),
+    .head_valid       (stamp_regs_head.valid),
+    .head_stamp       (stamp_regs_head.stamp)
 );
