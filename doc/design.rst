@@ -156,3 +156,162 @@ attempt, and accepts cca_abort only while ``active`` up to and including the
 capture cycle. While TMPL_LEN is outside 3 to 16, cty_txins takes a request
 and ends it at once with the one-cycle ``rejected`` event, without raising
 valid, and cty_flood treats the frame as ended without a retry or a count.
+
+Timebase and stamp implementation
+---------------------------------
+
+Register groups
+~~~~~~~~~~~~~~~
+
+Every group of eight or more bits that loads under one enable is an
+instance of cty_gated_reg, so the synthesized group has one clock gate
+instead of a multiplexer per bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - group
+     - bits
+     - enable
+   * - cty_timebase
+     - pending fit (epoch, point id, lock flag, rate, target)
+     - 111
+     - fit from cty_regress
+   * - cty_timebase
+     - rate
+     - 30
+     - apply
+   * - cty_timebase
+     - phase error (PHASE_ERR)
+     - 32
+     - apply
+   * - cty_timebase
+     - slew term and its carry
+     - 34
+     - capture, window end or apply (the last two load zero)
+   * - cty_timebase
+     - epoch and point id of the applied fit
+     - 16
+     - apply
+   * - cty_timebase_cmp, per channel
+     - compare value, low word
+     - 32
+     - fire or CMPn_LO write
+   * - cty_timebase_cmp, per channel
+     - compare value, high word
+     - 16
+     - CMPn_HI write, or a fire whose low word carries
+   * - cty_timebase_cmp, per channel
+     - period
+     - 32
+     - CMPn_PERIOD write
+   * - cty_stamp
+     - stamp of each of the four queue entries
+     - 54
+     - RX write after allocation, TX write at capture
+   * - cty_stamp
+     - RX offset L\ :sub:`rx` + 64 + p
+     - 25
+     - RX SFD taken
+   * - cty_stamp
+     - TX latency count
+     - 18
+     - tx_start taken, waiting for the capture, or TX write held back
+
+The local counter, the network time, the pending-fit countdown, the window
+and pulse counters and the stamp handed to cty_flood load every cycle. The
+phase error shift register loads at an apply and shifts otherwise. Entry
+states, tags and direction bits (five bits per entry), lock, the armed bits
+and the events are small or have mixed enables. All of these stay plain
+flops.
+
+Arithmetic
+~~~~~~~~~~
+
+Every adder, incrementer and magnitude comparator in both units is a ripple
+chain built with cty_pkg::ripple_add, because the synthesis flow maps the
+``+``, ``-`` and ``<`` operators to a parallel-prefix adder that costs about
+twice the cells. In cty_timebase this alone removed about 700 cells. Two
+paths needed care to stay inside the 12.5 ns cycle:
+
+* The network-time sum forms the upper half of its 42-bit fraction for both
+  carries and selects one with the lower half's carry, because the tick
+  update follows the fraction carry. This costs about 50 cells.
+* The phase error is a single 88-bit borrow chain. Its sign comes out last,
+  so the alarm and saturation tests use all-ones and all-zeros flags of the
+  upper bits and two alarm comparisons (one per sign) instead of a
+  magnitude that depends on the sign.
+
+The countdown to the apply instant registers its zero test a cycle ahead,
+so the apply decision is only the pending-valid flag, that flag and the
+epoch comparison.
+
+cty_stamp sums L\ :sub:`rx` + 64 + p in the SFD cycle into the RX offset
+group. The stamp adder then takes two operands: the local time and either
+the inverted offset with a carry in (RX) or the signed latency count and the
+latency fraction (TX). Stamps stay on this one parallel adder, so every
+stamp is complete in the cycle after its SFD or at its capture, well before
+a verdict can read it.
+
+Area results
+~~~~~~~~~~~~
+
+The figures are from ``make synth DESIGNS="cty_timebase cty_stamp"``, each
+unit synthesized alone. The slack is the worst register-to-register setup
+slack of that netlist at the slow corner, timed with the script behind
+``make synth`` and without wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - guide
+     - cells before
+     - flops before
+     - cells
+     - flops
+     - setup slack
+   * - cty_timebase
+     - 4,300
+     - 5,604
+     - 662
+     - 4,640
+     - 663
+     - +0.13 ns
+   * - cty_stamp
+     - 2,000
+     - 2,544
+     - 351
+     - 1,920
+     - 370
+     - +4.40 ns
+
+Paths that start or end at a unit port carry the port budgets of the SDC
+when a unit is timed alone (cty_timebase -3.32 ns from the epoch input to
+the network time, cty_stamp -2.32 ns from the network-time input to the TX
+time output). In the flat block these paths run between flops of two
+units. The flat block was not synthesized for this change, so its slack
+was not measured here.
+
+cty_timebase misses its guide by 340 cells. The measurements below were
+made on the same netlist with one part removed at a time:
+
+* The slew (the 64-bit shift register of e, the clamp, the slew term, the
+  window counter and the third operand of the network-time sum) costs
+  1,003 cells. It must hold e at the edge that ends the apply cycle,
+  because the slew starts 2 + SLEW_SHIFT cycles after the apply for every
+  SLEW_SHIFT from 0.
+* The two compare channels with their shared nearest-tick incrementer cost
+  1,207 cells. Each channel keeps its own 48-bit test every cycle and a
+  one-cycle reload, which the CMPn_LO and CMPn_HI writes in a fire cycle
+  rely on.
+* 183 buffers only drive output ports. Local time, network time, lock and
+  in-sync leave the unit on two ports each, which costs a buffer per bit
+  when the unit is synthesized alone and nothing in the flat block.
+
+The phase error is not formed serially. Replacing its borrow chain with a
+bare XOR row gave 4,723 cells, so the chain itself costs no more than the
+mapping noise. A serial form would add 88 flops to hold the network time of
+the apply cycle and a multiplexer per bit to feed them to a narrow adder,
+and it would move PHASE_ALARM, IN_SYNC and the slew start.
