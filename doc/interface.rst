@@ -425,8 +425,7 @@ Local counter preset
 
 Writing PRESET_HI loads the local counter with {PRESET_HI[15:0],
 PRESET_LO} if the block is disabled. The counter reads the new value in the
-cycle after the write's access phase. A write while enabled only updates
-the register.
+cycle after the write's access phase. A write while enabled is ignored.
 
 Compare channels and pulse
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -625,253 +624,521 @@ with o = T − x.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Reserved bits read as zero and
-ignore writes. Writes to read-only registers are ignored. An access to an
-address not listed gives PSLVERR and reads zero.
+Registers are 32 bits wide and are decoded by word index, from PADDR[7:2].
+An access with any of PADDR[11:8] set, or to a word not listed below, gives
+PSLVERR, reads zero and changes nothing. PADDR[1:0] are ignored. Every
+access completes without wait states. Reserved bits read as zero and
+ignore writes, and writes to read-only fields are ignored. A write to a
+word sets all of its writable fields at once, so to change one field you
+write back the others as you read them.
 
 .. list-table::
    :header-rows: 1
 
    * - address
      - name
-     - access
      - reset
-     - fields
+     - contents
    * - 0x000
      - ID
-     - RO
-     - 0x4354_5355
-     - identification
+     - 0x4354_0200
+     - identification and version
    * - 0x004
-     - VERSION
-     - RO
-     - 0x0001_0000
-     - major 31:16, minor 15:0
-   * - 0x008
      - CTRL
+     - 0
+     - enable, root eligibility, relock, node ID
+   * - 0x008
+     - STATUS
+     - 0
+     - lock, role, table, hop and root of the node
+   * - 0x00C
+     - IRQ_STATUS
+     - 0
+     - interrupt status bits, write one to clear
+   * - 0x010
+     - IRQ_ENABLE
+     - 0
+     - interrupt enable bits
+   * - 0x014
+     - NT_LO
+     - 0
+     - live network time 31:0, reading takes the snapshot
+   * - 0x018
+     - NT_HI
+     - 0
+     - snapshot network time 63:32
+   * - 0x01C
+     - LOCAL_LO
+     - 0
+     - snapshot local time 31:0
+   * - 0x020
+     - LOCAL_HI
+     - 0
+     - snapshot local time 47:32
+   * - 0x024
+     - PRESET_LO
+     - 0
+     - local counter preset 31:0
+   * - 0x028
+     - PRESET_HI
+     - 0
+     - local counter preset 47:32, a write loads the counter
+   * - 0x02C
+     - RATE
+     - 0
+     - current rate
+   * - 0x030
+     - PHASE_ERR
+     - 0
+     - phase error of the last fit
+   * - 0x034
+     - TX_LATENCY
+     - 0
+     - TX latency
+   * - 0x038
+     - RX_LATENCY
+     - 0
+     - RX latency
+   * - 0x03C
+     - HOP_COMP
+     - 0
+     - hop compensation
+   * - 0x040
+     - SYNC_PERIOD
+     - 0x0004_C4B4
+     - root sync period
+   * - 0x044
+     - ROOT_TIMEOUT
+     - 0x0017_D784
+     - root timeout
+   * - 0x048
+     - BACKOFF
+     - 0x0834_0050
+     - backoff, retries and hop limit
+   * - 0x04C
+     - AGE_LIMIT
+     - 0x0001_DCD6
+     - age limit of table points
+   * - 0x050
+     - LIMITS
+     - 0x0050_0200
+     - outlier limit and phase alarm
+   * - 0x054
+     - SLEW
+     - 0xFFFF_000C
+     - slew shift and maximum
+   * - 0x058 to 0x064
+     - TMPL0 to TMPL3
+     - 0
+     - header template bytes
+   * - 0x068
+     - TMPL_CFG
+     - 0
+     - template mask, length and source offset
+   * - 0x06C
+     - STAMP_LO
+     - 0
+     - stamp queue head 31:0
+   * - 0x070
+     - STAMP_HI
+     - 0
+     - stamp queue head 53:32, tag, direction, valid
+   * - 0x074
+     - STAMP_POP
+     - 0
+     - a write removes the head
+   * - 0x078
+     - CMP0_LO
+     - 0
+     - compare channel 0 value 31:0
+   * - 0x07C
+     - CMP0_HI
+     - 0
+     - compare channel 0 value 47:32
+   * - 0x080
+     - CMP0_PERIOD
+     - 0
+     - compare channel 0 reload period
+   * - 0x084
+     - CMP1_LO
+     - 0
+     - compare channel 1 value 31:0
+   * - 0x088
+     - CMP1_HI
+     - 0
+     - compare channel 1 value 47:32
+   * - 0x08C
+     - CMP1_PERIOD
+     - 0
+     - compare channel 1 reload period
+   * - 0x090
+     - CMP_CTRL
+     - 0
+     - compare channel arm bits
+   * - 0x094
+     - PULSE_WIDTH
+     - 0
+     - pulse width
+   * - 0x098
+     - LAST_HOP
+     - 0
+     - hop count of the last accepted sync
+   * - 0x09C
+     - LAST_CORR
+     - 0
+     - path correction of the last accepted sync
+
+The fields are listed below. Access is RO (read only), RW (read and
+write), W1C (read, and a one written clears the bit) or WO (write only,
+reads zero).
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - access
+     - reset
+     - meaning
+   * - ID
+     - 31:16
+     - DEVICE
+     - RO
+     - 0x4354
+     - block identification
+   * - ID
+     - 15:8
+     - MAJOR
+     - RO
+     - 2
+     - major version of the register map
+   * - ID
+     - 7:0
+     - MINOR
+     - RO
+     - 0
+     - minor version
+   * - CTRL
+     - 0
+     - ENABLE
      - RW
      - 0
-     - 0 ENABLE, 1 ROOT_ELIGIBLE, 2 RELOCK (write 1, reads 0)
-   * - 0x00C
+     - block enable, see "Enable"
+   * - CTRL
+     - 1
+     - ROOT_ELIGIBLE
+     - RW
+     - 0
+     - the node may become root
+   * - CTRL
+     - 2
+     - RELOCK
+     - WO
+     - 0
+     - writing 1 clears lock, see "Relock and the phase alarm"
+   * - CTRL
+     - 31:16
      - NODE_ID
      - RW
      - 0
-     - 15:0 node ID
-   * - 0x010
-     - STATUS
+     - node ID, also the source address of sent frames
+   * - STATUS
+     - 0
+     - LOCKED
      - RO
      - 0
-     - 0 LOCKED, 1 IN_SYNC, 3:2 ROLE (0 unsynced, 1 follower, 2 root),
-       7:4 TABLE_POINTS, 15:8 HOP (parent's hop + 1 as follower, 0
-       otherwise), 31:16 ROOT_ID
-   * - 0x014
-     - IRQ_STATUS
+     - the timebase is locked
+   * - STATUS
+     - 1
+     - IN_SYNC
+     - RO
+     - 0
+     - locked and the last \|e\| within PHASE_ALARM
+   * - STATUS
+     - 3:2
+     - ROLE
+     - RO
+     - 0
+     - 0 unsynced, 1 follower, 2 root
+   * - STATUS
+     - 7:4
+     - TABLE_POINTS
+     - RO
+     - 0
+     - points in the regression table
+   * - STATUS
+     - 15:8
+     - HOP
+     - RO
+     - 0
+     - parent's hop + 1 as follower, 0 otherwise
+   * - STATUS
+     - 31:16
+     - ROOT_ID
+     - RO
+     - 0
+     - ID of the current root
+   * - IRQ_STATUS
+     - 15:0
+     - (bits)
      - W1C
      - 0
-     - interrupt bits, see below
-   * - 0x018
-     - IRQ_ENABLE
+     - interrupt status, see "Interrupts"
+   * - IRQ_ENABLE
+     - 15:0
+     - (bits)
      - RW
      - 0
-     - interrupt bits
-   * - 0x020
+     - interrupt enable, same bit positions
+   * - NT_LO
+     - 31:0
      - NT_LO
      - RO
      - 0
-     - network time 31:0 (16 fraction bits); reading takes the snapshot
-   * - 0x024
+     - live network time 31:0 (16 fraction bits)
+   * - NT_HI
+     - 31:0
      - NT_HI
      - RO
      - 0
-     - snapshot network time 63:32
-   * - 0x028
+     - snapshot network time 63:32 (whole ticks 47:16)
+   * - LOCAL_LO
+     - 31:0
      - LOCAL_LO
      - RO
      - 0
-     - snapshot local time 31:0
-   * - 0x02C
+     - snapshot local time 31:0, ticks
+   * - LOCAL_HI
+     - 15:0
      - LOCAL_HI
      - RO
      - 0
-     - snapshot local time 47:32 in 15:0
-   * - 0x030
+     - snapshot local time 47:32
+   * - PRESET_LO
+     - 31:0
      - PRESET_LO
      - RW
      - 0
-     - local preset 31:0
-   * - 0x034
+     - local counter preset 31:0
+   * - PRESET_HI
+     - 15:0
      - PRESET_HI
-     - RW
+     - WO
      - 0
-     - local preset 47:32 in 15:0; a write loads the counter if disabled
-   * - 0x038
+     - local counter preset 47:32, see "Local counter preset"
+   * - RATE
+     - 31:0
      - RATE
      - RO
      - 0
-     - current rate, sign-extended, 2\ :sup:`-40` per tick
-   * - 0x03C
+     - current rate, signed, 2\ :sup:`-40` per tick, sign-extended from
+       30 bits
+   * - PHASE_ERR
+     - 31:0
      - PHASE_ERR
      - RO
      - 0
      - e of the last fit, signed, 1/64 tick, saturated
-   * - 0x040
+   * - TX_LATENCY
+     - 23:0
      - TX_LATENCY
      - RW
      - 0
-     - 23:0, 1/64 tick
-   * - 0x044
+     - TX latency, 1/64 tick
+   * - RX_LATENCY
+     - 23:0
      - RX_LATENCY
      - RW
      - 0
-     - 23:0, 1/64 tick
-   * - 0x048
+     - RX latency, 1/64 tick
+   * - HOP_COMP
+     - 15:0
      - HOP_COMP
      - RW
      - 0
-     - 15:0, 1/64 tick
-   * - 0x050
+     - hop compensation, 1/64 tick
+   * - SYNC_PERIOD
+     - 23:0
      - SYNC_PERIOD
      - RW
-     - 80,000,000
-     - ticks
-   * - 0x054
+     - 312,500
+     - period of the root's syncs, a count of 256-tick units (3.2 us),
+       default 1 s
+   * - ROOT_TIMEOUT
+     - 23:0
      - ROOT_TIMEOUT
      - RW
-     - 400,000,000
-     - ticks
-   * - 0x058
-     - BACKOFF
+     - 1,562,500
+     - root timeout, a count of 256-tick units (3.2 us), default 5 s
+   * - BACKOFF
+     - 15:0
+     - BACKOFF_UNIT
      - RW
-     - 0x0304_0050
-     - 15:0 BACKOFF_UNIT ticks, 19:16 BACKOFF_EXP, 27:24 MAX_RETRIES
-   * - 0x05C
+     - 0x50
+     - backoff unit, ticks
+   * - BACKOFF
+     - 19:16
+     - BACKOFF_EXP
+     - RW
+     - 4
+     - backoff window exponent
+   * - BACKOFF
+     - 23:20
+     - MAX_RETRIES
+     - RW
+     - 3
+     - retries after a CCA abort
+   * - BACKOFF
+     - 31:24
      - HOP_LIMIT
      - RW
      - 8
-     - 7:0
-   * - 0x060
+     - hop limit
+   * - AGE_LIMIT
+     - 19:0
      - AGE_LIMIT
      - RW
      - 0x1_DCD6
-     - 19:0, units of 2\ :sup:`16` ticks (default about 100 s)
-   * - 0x064
+     - units of 2\ :sup:`16` ticks (default about 100 s)
+   * - LIMITS
+     - 15:0
      - OUTLIER_LIMIT
      - RW
      - 512
-     - 15:0, 1/64 tick (default 100 ns)
-   * - 0x068
-     - SLEW
-     - RW
-     - 0xFFFF_000C
-     - 4:0 SLEW_SHIFT, 31:16 SLEW_MAX (2\ :sup:`-24` per tick)
-   * - 0x06C
+     - 1/64 tick (default 100 ns)
+   * - LIMITS
+     - 31:16
      - PHASE_ALARM
      - RW
      - 80
-     - 15:0, ticks
-   * - 0x070 to 0x07C
-     - TMPL0 to TMPL3
+     - ticks
+   * - SLEW
+     - 4:0
+     - SLEW_SHIFT
+     - RW
+     - 12
+     - the slew lasts 2\ :sup:`SLEW_SHIFT` ticks
+   * - SLEW
+     - 31:16
+     - SLEW_MAX
+     - RW
+     - 0xFFFF
+     - slew clamp, 2\ :sup:`-24` per tick
+   * - TMPL0 to TMPL3
+     - 31:0
+     - template bytes
      - RW
      - 0
-     - template bytes, byte 4k+j in bits 8j+7:8j of TMPLk
-   * - 0x080
+     - byte 4k+j in bits 8j+7:8j of TMPLk
+   * - TMPL_CFG
+     - 15:0
      - TMPL_MASK
      - RW
      - 0
-     - 15:0, bit i set compares byte i
-   * - 0x084
-     - TMPL_CFG
+     - bit i set compares template byte i
+   * - TMPL_CFG
+     - 20:16
+     - TMPL_LEN
      - RW
      - 0
-     - 4:0 TMPL_LEN, 11:8 SRC_OFFSET
-   * - 0x090
+     - template length in bytes
+   * - TMPL_CFG
+     - 27:24
+     - SRC_OFFSET
+     - RW
+     - 0
+     - header offset of the 2-byte source address
+   * - STAMP_LO
+     - 31:0
      - STAMP_LO
      - RO
      - 0
      - head stamp 31:0
-   * - 0x094
+   * - STAMP_HI
+     - 21:0
      - STAMP_HI
      - RO
      - 0
-     - 21:0 head stamp 53:32, 27:24 tag, 28 TX, 31 VALID
-   * - 0x098
+     - head stamp 53:32
+   * - STAMP_HI
+     - 27:24
+     - TAG
+     - RO
+     - 0
+     - frame tag of the head, 0 for TX
+   * - STAMP_HI
+     - 28
+     - TX
+     - RO
+     - 0
+     - the head is a TX stamp
+   * - STAMP_HI
+     - 31
+     - VALID
+     - RO
+     - 0
+     - a head is present
+   * - STAMP_POP
+     - 31:0
      - STAMP_POP
      - WO
      - 0
      - any write removes the head
-   * - 0x0A0
-     - CMP0_LO
+   * - CMP0_LO, CMP1_LO
+     - 31:0
+     - value 31:0
      - RW
      - 0
-     - compare value 31:0, ticks
-   * - 0x0A4
-     - CMP0_HI
+     - compare value, ticks
+   * - CMP0_HI, CMP1_HI
+     - 15:0
+     - value 47:32
      - RW
      - 0
-     - compare value 47:32 in 15:0
-   * - 0x0A8
-     - CMP0_PERIOD
+     - compare value, ticks
+   * - CMP0_PERIOD, CMP1_PERIOD
+     - 31:0
+     - period
      - RW
      - 0
-     - ticks, 0 for one shot
-   * - 0x0AC
-     - CMP1_LO
+     - reload period, ticks, 0 for one shot
+   * - CMP_CTRL
+     - 0
+     - ARM0
      - RW
      - 0
-     -
-   * - 0x0B0
-     - CMP1_HI
+     - channel 0 armed, cleared by a one-shot fire or a step
+   * - CMP_CTRL
+     - 1
+     - ARM1
      - RW
      - 0
-     -
-   * - 0x0B4
-     - CMP1_PERIOD
-     - RW
-     - 0
-     -
-   * - 0x0B8
-     - CMP_CTRL
-     - RW
-     - 0
-     - 0 ARM0, 1 ARM1; cleared by a one-shot fire or a step
-   * - 0x0BC
+     - channel 1 armed, cleared by a one-shot fire or a step
+   * - PULSE_WIDTH
+     - 15:0
      - PULSE_WIDTH
      - RW
      - 0
-     - 15:0, cycles
-   * - 0x0C0
+     - pulse width, cycles
+   * - LAST_HOP
+     - 7:0
      - LAST_HOP
      - RO
      - 0
-     - 7:0 hop of the last accepted sync
-   * - 0x0C4
+     - hop field of the last accepted sync
+   * - LAST_CORR
+     - 31:0
      - LAST_CORR
      - RO
      - 0
-     - correction field of the last accepted sync, 16.16
-   * - 0x0D0
-     - CNT0
-     - RO, write clears
-     - 0
-     - 15:0 SYNC_ACCEPT, 31:16 FCS_ERROR
-   * - 0x0D4
-     - CNT1
-     - RO, write clears
-     - 0
-     - 15:0 TX_DONE, 31:16 CCA_ABORT
-   * - 0x0D8
-     - CNT2
-     - RO, write clears
-     - 0
-     - 15:0 FIT_DROP, 31:16 SYNC_DROP
-   * - 0x0DC
-     - CNT3
-     - RO, write clears
-     - 0
-     - 15:0 RADIO_ERROR
+     - correction field of the last accepted sync, signed 16.16 ticks
 
-The counters saturate at 0xFFFF. A write to a counter register clears both
-of its counters, and an increment in the same cycle is lost.
+The template bytes, TMPL_CFG, HOP_COMP and the TX and RX latencies are read
+while a frame is handled, so change them only while the block is disabled.
+The other configuration fields take effect in the cycle after the write.
+A CTRL write that sets ENABLE seeds the LFSR with the NODE_ID of the same
+write. To relock, write CTRL with RELOCK set and the other fields as read.
 
 Reading NT_LO returns the live network time and, in the same cycle, copies
 the network time and the local time into the snapshot that NT_HI,
@@ -887,7 +1154,13 @@ bit is set in the cycle after the report. For the timebase events (LOCK,
 PHASE_ALARM, TIME_STEP, CMP0, CMP1) the bit is therefore set two cycles
 after the apply or fire cycle, and the step is visible in NT_LO one cycle
 before its interrupt. A write-one-to-clear in the cycle in which the bit is
-set again leaves it set.
+set again leaves it set. An IRQ_ENABLE write takes effect on
+``tsu_host_irq`` in the cycle after its access phase.
+
+The block keeps no event counters. Every event that this specification
+says is counted sets its bit below instead, so you count events by
+enabling the bit and clearing it in the interrupt handler. A bit records
+that at least one such event happened since it was last cleared.
 
 .. list-table::
    :header-rows: 1
@@ -928,6 +1201,21 @@ set again leaves it set.
    * - 10
      - SYNC_ACCEPT
      - a sync frame was accepted
+   * - 11
+     - FCS_ERROR
+     - a frame failed its FCS or was truncated
+   * - 12
+     - TX_DONE
+     - a frame was sent completely
+   * - 13
+     - CCA_ABORT
+     - a TX attempt ended by cca_abort
+   * - 14
+     - SYNC_DROP
+     - a sync frame was dropped and counted by the flood rules
+   * - 15
+     - RADIO_ERROR
+     - a radio strobe was ignored and counted (see "Radio interface")
 
 Enable
 ------
@@ -951,19 +1239,19 @@ Errors
    * - event
      - result
    * - FCS failure or truncated frame
-     - stamp freed, no point, no relay, FCS_ERROR + 1
+     - stamp freed, no point, no relay, FCS_ERROR
    * - sync frame with a bad length or hop at or above HOP_LIMIT
      - treated as a non-sync frame, stamp kept for the host
    * - CCA abort
-     - TX stamp freed, CCA_ABORT + 1, retry after a new backoff, TX_FAIL
+     - TX stamp freed, CCA_ABORT, retry after a new backoff, TX_FAIL
        after MAX_RETRIES
    * - tx_start or cca_abort with no committed frame, second tx_start, late
        cca_abort
-     - ignored, RADIO_ERROR + 1
+     - ignored, RADIO_ERROR
    * - point during a fit
      - fit restarted with the new point
    * - fit with a rate outside the field
-     - dropped, FIT_DROP + 1 and interrupt
+     - dropped, FIT_DROP
    * - phase error above PHASE_ALARM while locked
      - PHASE_ALARM, slewing continues, out of sync until a fit within the
        limit or a relock
@@ -989,7 +1277,7 @@ Requests that meet
    * - W1C of an interrupt bit and its event
      - the bit stays set
    * - PRESET_HI write while enabled
-     - register updated, counter not loaded
+     - ignored, counter not loaded
    * - compare value write and a fire of that channel
      - fire with the old value, the written word replaces its half of the
        reloaded value
@@ -1011,5 +1299,5 @@ Requests that meet
      - both frames are handled normally
    * - SFD and a byte
      - the byte belongs to the previous frame
-   * - counter write and an increment
-     - the counter is cleared, the increment is lost
+   * - IRQ_ENABLE write and an event
+     - the bit is set, and the interrupt follows the written enable
