@@ -70,7 +70,6 @@ package cty_pkg;
   localparam int unsigned PHASE_ERR_W = 32;
   localparam int unsigned CMP_PERIOD_W = 32;
   localparam int unsigned PULSE_W = 16;
-  localparam int unsigned CNT_W = 16;
   localparam int unsigned NUM_CMP = 2;
 
   // Time formats

@@ -38,89 +38,146 @@ module cty_regs
     input stamp_events_t                   stamp_regs_events,
     input flood_status_t                   flood_regs_status,
     input flood_events_t                   flood_regs_events,
-    // Only the dropped flag of a fit outcome is counted here
+    // Only the dropped flag of a fit outcome raises an interrupt here
     // verilator lint_off UNUSEDSIGNAL
     input fit_event_t                      regress_regs_fit,
     // verilator lint_on UNUSEDSIGNAL
     input logic             [POINTS_W-1:0] regress_regs_points
 );
 
-  // Register addresses
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_NODE_ID = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] ADDR_NT_LO = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_NT_HI = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LOCAL_LO = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LOCAL_HI = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PRESET_LO = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PRESET_HI = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RATE = 12'h038;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PHASE_ERR = 12'h03C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TX_LATENCY = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RX_LATENCY = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_HOP_COMP = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_PERIOD = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ROOT_TIMEOUT = 12'h054;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BACKOFF = 12'h058;
-  localparam logic [APB_ADDR_W-1:0] ADDR_HOP_LIMIT = 12'h05C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_AGE_LIMIT = 12'h060;
-  localparam logic [APB_ADDR_W-1:0] ADDR_OUTLIER_LIMIT = 12'h064;
-  localparam logic [APB_ADDR_W-1:0] ADDR_SLEW = 12'h068;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PHASE_ALARM = 12'h06C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMPL0 = 12'h070;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMPL1 = 12'h074;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMPL2 = 12'h078;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMPL3 = 12'h07C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMPL_MASK = 12'h080;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMPL_CFG = 12'h084;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STAMP_LO = 12'h090;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STAMP_HI = 12'h094;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STAMP_POP = 12'h098;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMP0_LO = 12'h0A0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMP0_HI = 12'h0A4;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMP0_PERIOD = 12'h0A8;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMP1_LO = 12'h0AC;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMP1_HI = 12'h0B0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMP1_PERIOD = 12'h0B4;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMP_CTRL = 12'h0B8;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PULSE_WIDTH = 12'h0BC;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LAST_HOP = 12'h0C0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LAST_CORR = 12'h0C4;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CNT0 = 12'h0D0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CNT1 = 12'h0D4;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CNT2 = 12'h0D8;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CNT3 = 12'h0DC;
+  // Word decode
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned WORD_W = 6;
+  localparam int unsigned UPPER_LSB = WORD_LSB + WORD_W;
 
-  // Constant registers
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4354_5355;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  typedef enum logic [WORD_W-1:0] {
+    WORD_ID           = 6'd0,
+    WORD_CTRL         = 6'd1,
+    WORD_STATUS       = 6'd2,
+    WORD_IRQ_STATUS   = 6'd3,
+    WORD_IRQ_ENABLE   = 6'd4,
+    WORD_NT_LO        = 6'd5,
+    WORD_NT_HI        = 6'd6,
+    WORD_LOCAL_LO     = 6'd7,
+    WORD_LOCAL_HI     = 6'd8,
+    WORD_PRESET_LO    = 6'd9,
+    WORD_PRESET_HI    = 6'd10,
+    WORD_RATE         = 6'd11,
+    WORD_PHASE_ERR    = 6'd12,
+    WORD_TX_LATENCY   = 6'd13,
+    WORD_RX_LATENCY   = 6'd14,
+    WORD_HOP_COMP     = 6'd15,
+    WORD_SYNC_PERIOD  = 6'd16,
+    WORD_ROOT_TIMEOUT = 6'd17,
+    WORD_BACKOFF      = 6'd18,
+    WORD_AGE_LIMIT    = 6'd19,
+    WORD_LIMITS       = 6'd20,
+    WORD_SLEW         = 6'd21,
+    WORD_TMPL0        = 6'd22,
+    WORD_TMPL1        = 6'd23,
+    WORD_TMPL2        = 6'd24,
+    WORD_TMPL3        = 6'd25,
+    WORD_TMPL_CFG     = 6'd26,
+    WORD_STAMP_LO     = 6'd27,
+    WORD_STAMP_HI     = 6'd28,
+    WORD_STAMP_POP    = 6'd29,
+    WORD_CMP0_LO      = 6'd30,
+    WORD_CMP0_HI      = 6'd31,
+    WORD_CMP0_PERIOD  = 6'd32,
+    WORD_CMP1_LO      = 6'd33,
+    WORD_CMP1_HI      = 6'd34,
+    WORD_CMP1_PERIOD  = 6'd35,
+    WORD_CMP_CTRL     = 6'd36,
+    WORD_PULSE_WIDTH  = 6'd37,
+    WORD_LAST_HOP     = 6'd38,
+    WORD_LAST_CORR    = 6'd39
+  } word_e;
 
-  // Field positions
-  localparam int unsigned CTRL_ENABLE_BIT = 0;
-  localparam int unsigned CTRL_ROOT_ELIGIBLE_BIT = 1;
-  localparam int unsigned CTRL_RELOCK_BIT = 2;
-  localparam int unsigned STATUS_LOCKED_BIT = 0;
-  localparam int unsigned STATUS_IN_SYNC_BIT = 1;
-  localparam int unsigned STATUS_ROLE_LSB = 2;
-  localparam int unsigned STATUS_POINTS_LSB = 4;
-  localparam int unsigned STATUS_HOP_LSB = 8;
-  localparam int unsigned STATUS_ROOT_LSB = 16;
-  localparam int unsigned BACKOFF_EXP_LSB = 16;
-  localparam int unsigned MAX_RETRIES_LSB = 24;
-  localparam int unsigned SLEW_MAX_LSB = 16;
-  localparam int unsigned SRC_OFFSET_LSB = 8;
-  localparam int unsigned STAMP_HI_W = STAMP_W - APB_DATA_W;
-  localparam int unsigned STAMP_TAG_LSB = 24;
-  localparam int unsigned STAMP_TX_BIT = 28;
-  localparam int unsigned STAMP_VALID_BIT = 31;
+  // Identification
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4354_0200;
+
+  // Word layouts
+  localparam int unsigned TMPL_WORDS = TMPL_BYTES * BYTE_W / APB_DATA_W;
   localparam int unsigned LOCAL_HI_W = LOCAL_W - APB_DATA_W;
   localparam int unsigned NT_HI_W = AIR_TIME_W - APB_DATA_W;
-  localparam int unsigned CNT_HI_LSB = 16;
+  localparam int unsigned STAMP_HI_W = STAMP_W - APB_DATA_W;
+  localparam int unsigned SYNC_PERIOD_W = $bits(regs_flood_cfg.sync_period);
+  localparam int unsigned ROOT_TIMEOUT_W = $bits(regs_flood_cfg.root_timeout);
+
+  typedef struct packed {
+    logic [NODE_ID_W-1:0] node_id;
+    logic [12:0]          reserved;
+    logic                 relock;
+    logic                 root_eligible;
+    logic                 enable;
+  } ctrl_word_t;
+
+  typedef struct packed {
+    logic [NODE_ID_W-1:0] root;
+    logic [HOP_W-1:0]     hop;
+    logic [POINTS_W-1:0]  points;
+    role_e                role;
+    logic                 in_sync;
+    logic                 locked;
+  } status_word_t;
+
+  typedef struct packed {
+    logic [HOP_W-1:0]          hop_limit;
+    logic [RETRY_W-1:0]        max_retries;
+    logic [BACKOFF_EXP_W-1:0]  backoff_exp;
+    logic [BACKOFF_UNIT_W-1:0] backoff_unit;
+  } backoff_word_t;
+
+  typedef struct packed {
+    logic [ALARM_W-1:0]   phase_alarm;
+    logic [OUTLIER_W-1:0] outlier_limit;
+  } limits_word_t;
+
+  typedef struct packed {
+    logic [SLEW_MAX_W-1:0]   slew_max;
+    logic [10:0]             reserved;
+    logic [SLEW_SHIFT_W-1:0] slew_shift;
+  } slew_word_t;
+
+  typedef struct packed {
+    logic [3:0]            reserved_hi;
+    logic [TMPL_IDX_W-1:0] src_offset;
+    logic [2:0]            reserved_lo;
+    logic [TMPL_LEN_W-1:0] len;
+    logic [TMPL_BYTES-1:0] mask;
+  } tmpl_cfg_word_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [1:0]            reserved_hi;
+    logic                  is_tx;
+    logic [TAG_W-1:0]      tag;
+    logic [1:0]            reserved_lo;
+    logic [STAMP_HI_W-1:0] stamp;
+  } stamp_hi_word_t;
+
+  // Stored fields of the packed words
+  typedef struct packed {
+    logic [NODE_ID_W-1:0] node_id;
+    logic                 root_eligible;
+    logic                 enable;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic [SLEW_MAX_W-1:0]   slew_max;
+    logic [SLEW_SHIFT_W-1:0] slew_shift;
+  } slew_t;
+
+  typedef struct packed {
+    logic [TMPL_BYTES-1:0] mask;
+    logic [TMPL_LEN_W-1:0] len;
+    logic [TMPL_IDX_W-1:0] src_offset;
+  } tmpl_cfg_t;
+
+  typedef struct packed {
+    logic [NT_HI_W-1:0] nt_hi;
+    local_t             local_time;
+  } snapshot_t;
 
   // Interrupt bits
   localparam int unsigned IRQ_LOCK = 0;
@@ -134,77 +191,105 @@ module cty_regs
   localparam int unsigned IRQ_STAMP_OVERFLOW = 8;
   localparam int unsigned IRQ_FIT_DROP = 9;
   localparam int unsigned IRQ_SYNC_ACCEPT = 10;
-  localparam int unsigned NUM_IRQ = 11;
-
-  // Event counters, two per register word
-  localparam int unsigned CNT_SYNC_ACCEPT = 0;
-  localparam int unsigned CNT_FCS_ERROR = 1;
-  localparam int unsigned CNT_TX_DONE = 2;
-  localparam int unsigned CNT_CCA_ABORT = 3;
-  localparam int unsigned CNT_FIT_DROP = 4;
-  localparam int unsigned CNT_SYNC_DROP = 5;
-  localparam int unsigned CNT_RADIO_ERROR = 6;
-  localparam int unsigned NUM_CNT = 7;
-
-  typedef logic [APB_DATA_W/BYTE_W-1:0][BYTE_W-1:0] template_word_t;
+  localparam int unsigned IRQ_FCS_ERROR = 11;
+  localparam int unsigned IRQ_TX_DONE = 12;
+  localparam int unsigned IRQ_CCA_ABORT = 13;
+  localparam int unsigned IRQ_SYNC_DROP = 14;
+  localparam int unsigned IRQ_RADIO_ERROR = 15;
+  localparam int unsigned NUM_IRQ = 16;
 
   // Reset values
-  localparam timebase_cfg_t TIMEBASE_CFG_RESET = '{
-      slew_shift: 12,
-      slew_max: '1,
-      phase_alarm: 80,
-      pulse_width: '0
-  };
+  localparam ctrl_t CTRL_RESET = '0;
   localparam flood_cfg_t FLOOD_CFG_RESET = '{
       node_id: '0,
       root_eligible: 1'b0,
-      sync_period: 80_000_000,
-      root_timeout: 400_000_000,
+      sync_period: 312_500,
+      root_timeout: 1_562_500,
       backoff_unit: 'h50,
       backoff_exp: 4,
       max_retries: 3,
       hop_limit: 8
   };
-  localparam regress_cfg_t REGRESS_CFG_RESET = '{age_limit: 'h1_DCD6, outlier_limit: 512};
+  localparam backoff_word_t BACKOFF_RESET = '{
+      hop_limit: FLOOD_CFG_RESET.hop_limit,
+      max_retries: FLOOD_CFG_RESET.max_retries,
+      backoff_exp: FLOOD_CFG_RESET.backoff_exp,
+      backoff_unit: FLOOD_CFG_RESET.backoff_unit
+  };
+  localparam limits_word_t LIMITS_RESET = '{phase_alarm: 80, outlier_limit: 512};
+  localparam slew_t SLEW_RESET = '{slew_max: '1, slew_shift: 12};
+  localparam logic [AGE_W-1:0] AGE_LIMIT_RESET = 'h1_DCD6;
 
-  logic                                      access;
-  logic                                      write_en;
-  logic                                      read_en;
-  logic          [APB_ADDR_W-1:0]            addr;
-  logic          [APB_DATA_W-1:0]            read_data;
-  logic                                      mapped;
+  logic                                                access;
+  logic                                                write_en;
+  logic                                                read_en;
+  logic                                                upper_zero;
+  word_e                                               word;
+  logic           [        WORD_W-1:0]                 word_index;
+  logic           [    APB_DATA_W-1:0]                 read_data;
+  logic                                                mapped;
+  logic                                                pready_q;
 
-  logic                                      pready_q;
-  logic                                      enable_q;
-  timebase_cfg_t                             timebase_cfg_q;
-  stamp_cfg_t                                stamp_cfg_q;
-  template_t                                 template_q;
-  txins_cfg_t                                txins_cfg_q;
-  flood_cfg_t                                flood_cfg_q;
-  regress_cfg_t                              regress_cfg_q;
-  logic          [APB_DATA_W-1:0]            preset_lo_q;
-  logic          [LOCAL_HI_W-1:0]            preset_hi_q;
+  logic                                                ctrl_write;
+  logic                                                preset_write;
+  logic                                                tx_latency_write;
+  logic                                                rx_latency_write;
+  logic                                                hop_comp_write;
+  logic                                                sync_period_write;
+  logic                                                root_timeout_write;
+  logic                                                backoff_write;
+  logic                                                age_limit_write;
+  logic                                                limits_write;
+  logic                                                slew_write;
+  logic           [    TMPL_WORDS-1:0]                 tmpl_write;
+  logic                                                tmpl_cfg_write;
+  logic                                                pulse_width_write;
+  logic                                                irq_status_write;
+  logic                                                irq_enable_write;
+  logic                                                snapshot_en;
 
-  logic                                      snapshot_en;
-  logic          [   NT_HI_W-1:0]            snap_nt_hi_q;
-  local_t                                    snap_local_q;
+  // Reserved bits of a written word are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  ctrl_word_t                                          ctrl_wdata;
+  backoff_word_t                                       backoff_wdata;
+  limits_word_t                                        limits_wdata;
+  slew_word_t                                          slew_wdata;
+  tmpl_cfg_word_t                                      tmpl_cfg_wdata;
+  // verilator lint_on UNUSEDSIGNAL
 
-  logic          [   NUM_IRQ-1:0]            irq_event;
-  logic          [   NUM_IRQ-1:0]            irq_status_d;
-  logic          [   NUM_IRQ-1:0]            irq_status_q;
-  logic          [   NUM_IRQ-1:0]            irq_enable_d;
-  logic          [   NUM_IRQ-1:0]            irq_enable_q;
-  logic                                      irq_q;
+  ctrl_t                                               ctrl_q;
+  logic           [    APB_DATA_W-1:0]                 preset_lo_q;
+  logic           [         CAL_W-1:0]                 tx_latency_q;
+  logic           [         CAL_W-1:0]                 rx_latency_q;
+  logic           [    HOP_COMP_W-1:0]                 hop_comp_q;
+  logic           [ SYNC_PERIOD_W-1:0]                 sync_period_q;
+  logic           [ROOT_TIMEOUT_W-1:0]                 root_timeout_q;
+  backoff_word_t                                       backoff_q;
+  logic           [         AGE_W-1:0]                 age_limit_q;
+  limits_word_t                                        limits_q;
+  slew_t                                               slew_q;
+  logic           [    TMPL_WORDS-1:0][APB_DATA_W-1:0] tmpl_q;
+  tmpl_cfg_t                                           tmpl_cfg_q;
+  logic           [       PULSE_W-1:0]                 pulse_width_q;
+  snapshot_t                                           snapshot_q;
 
-  logic          [   NUM_CNT-1:0]            count_inc;
-  logic          [   NUM_CNT-1:0]            count_clear;
-  logic          [   NUM_CNT-1:0][CNT_W-1:0] count_q;
+  logic           [       NUM_IRQ-1:0]                 irq_event;
+  logic           [       NUM_IRQ-1:0]                 irq_status_d;
+  logic           [       NUM_IRQ-1:0]                 irq_status_q;
+  logic           [       NUM_IRQ-1:0]                 irq_enable_d;
+  logic           [       NUM_IRQ-1:0]                 irq_enable_q;
+  logic                                                irq_q;
+
+  status_word_t                                        status_word;
+  stamp_hi_word_t                                      stamp_hi_word;
 
   // Decode the access phase
-  assign access   = psel && penable && pready_q;
-  assign write_en = access && pwrite;
-  assign read_en  = access && !pwrite;
-  assign addr     = {paddr[APB_ADDR_W-1:2], 2'b00};
+  assign access     = psel && penable && pready_q;
+  assign write_en   = access && pwrite;
+  assign read_en    = access && !pwrite;
+  assign upper_zero = paddr[APB_ADDR_W-1:UPPER_LSB] == '0;
+  assign word_index = paddr[UPPER_LSB-1:WORD_LSB];
+  assign word       = word_e'(word_index);
 
   // Ready after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,127 +297,275 @@ module cty_regs
     else pready_q <= 1'b1;
   end
 
-  // Control and node configuration
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_q    <= 1'b0;
-      flood_cfg_q <= FLOOD_CFG_RESET;
-    end else if (write_en) begin
-      case (addr)
-        ADDR_CTRL: begin
-          enable_q                  <= pwdata[CTRL_ENABLE_BIT];
-          flood_cfg_q.root_eligible <= pwdata[CTRL_ROOT_ELIGIBLE_BIT];
-        end
-        ADDR_NODE_ID:      flood_cfg_q.node_id <= pwdata[NODE_ID_W-1:0];
-        ADDR_SYNC_PERIOD:  flood_cfg_q.sync_period <= pwdata[TIMER_W-1:0];
-        ADDR_ROOT_TIMEOUT: flood_cfg_q.root_timeout <= pwdata[TIMER_W-1:0];
-        ADDR_BACKOFF: begin
-          flood_cfg_q.backoff_unit <= pwdata[BACKOFF_UNIT_W-1:0];
-          flood_cfg_q.backoff_exp  <= pwdata[BACKOFF_EXP_LSB+:BACKOFF_EXP_W];
-          flood_cfg_q.max_retries  <= pwdata[MAX_RETRIES_LSB+:RETRY_W];
-        end
-        ADDR_HOP_LIMIT:    flood_cfg_q.hop_limit <= pwdata[HOP_W-1:0];
+  // Decode the word writes
+  always_comb begin
+    ctrl_write         = 1'b0;
+    preset_write       = 1'b0;
+    tx_latency_write   = 1'b0;
+    rx_latency_write   = 1'b0;
+    hop_comp_write     = 1'b0;
+    sync_period_write  = 1'b0;
+    root_timeout_write = 1'b0;
+    backoff_write      = 1'b0;
+    age_limit_write    = 1'b0;
+    limits_write       = 1'b0;
+    slew_write         = 1'b0;
+    tmpl_write         = '0;
+    tmpl_cfg_write     = 1'b0;
+    pulse_width_write  = 1'b0;
+    irq_status_write   = 1'b0;
+    irq_enable_write   = 1'b0;
+    regs_stamp_pop     = 1'b0;
+    regs_timebase_cmd  = '0;
+    if (write_en && upper_zero) begin
+      case (word)
+        WORD_CTRL:         ctrl_write = 1'b1;
+        WORD_IRQ_STATUS:   irq_status_write = 1'b1;
+        WORD_IRQ_ENABLE:   irq_enable_write = 1'b1;
+        WORD_PRESET_LO:    preset_write = 1'b1;
+        WORD_PRESET_HI:    regs_timebase_cmd.preset = !ctrl_q.enable;
+        WORD_TX_LATENCY:   tx_latency_write = 1'b1;
+        WORD_RX_LATENCY:   rx_latency_write = 1'b1;
+        WORD_HOP_COMP:     hop_comp_write = 1'b1;
+        WORD_SYNC_PERIOD:  sync_period_write = 1'b1;
+        WORD_ROOT_TIMEOUT: root_timeout_write = 1'b1;
+        WORD_BACKOFF:      backoff_write = 1'b1;
+        WORD_AGE_LIMIT:    age_limit_write = 1'b1;
+        WORD_LIMITS:       limits_write = 1'b1;
+        WORD_SLEW:         slew_write = 1'b1;
+        WORD_TMPL0:        tmpl_write[0] = 1'b1;
+        WORD_TMPL1:        tmpl_write[1] = 1'b1;
+        WORD_TMPL2:        tmpl_write[2] = 1'b1;
+        WORD_TMPL3:        tmpl_write[3] = 1'b1;
+        WORD_TMPL_CFG:     tmpl_cfg_write = 1'b1;
+        WORD_STAMP_POP:    regs_stamp_pop = 1'b1;
+        WORD_CMP0_LO:      regs_timebase_cmd.cmp_lo_write[0] = 1'b1;
+        WORD_CMP0_HI:      regs_timebase_cmd.cmp_hi_write[0] = 1'b1;
+        WORD_CMP0_PERIOD:  regs_timebase_cmd.cmp_period_write[0] = 1'b1;
+        WORD_CMP1_LO:      regs_timebase_cmd.cmp_lo_write[1] = 1'b1;
+        WORD_CMP1_HI:      regs_timebase_cmd.cmp_hi_write[1] = 1'b1;
+        WORD_CMP1_PERIOD:  regs_timebase_cmd.cmp_period_write[1] = 1'b1;
+        WORD_CMP_CTRL:     regs_timebase_cmd.arm_write = '1;
+        WORD_PULSE_WIDTH:  pulse_width_write = 1'b1;
         default:           ;
       endcase
     end
+    regs_timebase_cmd.relock       = ctrl_write && ctrl_wdata.relock;
+    regs_timebase_cmd.preset_value = {pwdata[LOCAL_HI_W-1:0], preset_lo_q};
+    regs_timebase_cmd.arm_value    = pwdata[NUM_CMP-1:0];
+    regs_timebase_cmd.wdata        = pwdata;
   end
 
-  // Timebase, stamp and TX configuration
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timebase_cfg_q <= TIMEBASE_CFG_RESET;
-      stamp_cfg_q    <= '0;
-      txins_cfg_q    <= '0;
-      regress_cfg_q  <= REGRESS_CFG_RESET;
-      preset_lo_q    <= '0;
-      preset_hi_q    <= '0;
-    end else if (write_en) begin
-      case (addr)
-        ADDR_PRESET_LO:     preset_lo_q <= pwdata;
-        ADDR_PRESET_HI:     preset_hi_q <= pwdata[LOCAL_HI_W-1:0];
-        ADDR_TX_LATENCY:    stamp_cfg_q.tx_latency <= pwdata[CAL_W-1:0];
-        ADDR_RX_LATENCY:    stamp_cfg_q.rx_latency <= pwdata[CAL_W-1:0];
-        ADDR_HOP_COMP:      txins_cfg_q.hop_comp <= pwdata[HOP_COMP_W-1:0];
-        ADDR_AGE_LIMIT:     regress_cfg_q.age_limit <= pwdata[AGE_W-1:0];
-        ADDR_OUTLIER_LIMIT: regress_cfg_q.outlier_limit <= pwdata[OUTLIER_W-1:0];
-        ADDR_SLEW: begin
-          timebase_cfg_q.slew_shift <= pwdata[SLEW_SHIFT_W-1:0];
-          timebase_cfg_q.slew_max   <= pwdata[SLEW_MAX_LSB+:SLEW_MAX_W];
-        end
-        ADDR_PHASE_ALARM:   timebase_cfg_q.phase_alarm <= pwdata[ALARM_W-1:0];
-        ADDR_PULSE_WIDTH:   timebase_cfg_q.pulse_width <= pwdata[PULSE_W-1:0];
-        default:            ;
-      endcase
-    end
-  end
+  assign ctrl_wdata     = ctrl_word_t'(pwdata);
+  assign backoff_wdata  = backoff_word_t'(pwdata);
+  assign limits_wdata   = limits_word_t'(pwdata);
+  assign slew_wdata     = slew_word_t'(pwdata);
+  assign tmpl_cfg_wdata = tmpl_cfg_word_t'(pwdata);
+
+  // Control and node ID
+  cty_gated_reg #(
+      .WIDTH($bits(ctrl_t)),
+      .RESET(CTRL_RESET)
+  ) u_ctrl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ctrl_write),
+      .d    ({ctrl_wdata.node_id, ctrl_wdata.root_eligible, ctrl_wdata.enable}),
+      .q    (ctrl_q)
+  );
+
+  // Local counter preset
+  cty_gated_reg #(
+      .WIDTH(APB_DATA_W)
+  ) u_preset_lo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (preset_write),
+      .d    (pwdata),
+      .q    (preset_lo_q)
+  );
+
+  // Calibration
+  cty_gated_reg #(
+      .WIDTH(CAL_W)
+  ) u_tx_latency (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (tx_latency_write),
+      .d    (pwdata[CAL_W-1:0]),
+      .q    (tx_latency_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(CAL_W)
+  ) u_rx_latency (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (rx_latency_write),
+      .d    (pwdata[CAL_W-1:0]),
+      .q    (rx_latency_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(HOP_COMP_W)
+  ) u_hop_comp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (hop_comp_write),
+      .d    (pwdata[HOP_COMP_W-1:0]),
+      .q    (hop_comp_q)
+  );
+
+  // Flood timing
+  cty_gated_reg #(
+      .WIDTH(SYNC_PERIOD_W),
+      .RESET(FLOOD_CFG_RESET.sync_period)
+  ) u_sync_period (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sync_period_write),
+      .d    (pwdata[SYNC_PERIOD_W-1:0]),
+      .q    (sync_period_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(ROOT_TIMEOUT_W),
+      .RESET(FLOOD_CFG_RESET.root_timeout)
+  ) u_root_timeout (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (root_timeout_write),
+      .d    (pwdata[ROOT_TIMEOUT_W-1:0]),
+      .q    (root_timeout_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH($bits(backoff_word_t)),
+      .RESET(BACKOFF_RESET)
+  ) u_backoff (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (backoff_write),
+      .d    (backoff_wdata),
+      .q    (backoff_q)
+  );
+
+  // Fit settings
+  cty_gated_reg #(
+      .WIDTH(AGE_W),
+      .RESET(AGE_LIMIT_RESET)
+  ) u_age_limit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (age_limit_write),
+      .d    (pwdata[AGE_W-1:0]),
+      .q    (age_limit_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH($bits(limits_word_t)),
+      .RESET(LIMITS_RESET)
+  ) u_limits (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (limits_write),
+      .d    (limits_wdata),
+      .q    (limits_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH($bits(slew_t)),
+      .RESET(SLEW_RESET)
+  ) u_slew (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (slew_write),
+      .d    ({slew_wdata.slew_max, slew_wdata.slew_shift}),
+      .q    (slew_q)
+  );
 
   // Header template
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      template_q <= '0;
-    end else if (write_en) begin
-      case (addr)
-        ADDR_TMPL0:     template_q.bytes[3:0] <= template_word_t'(pwdata);
-        ADDR_TMPL1:     template_q.bytes[7:4] <= template_word_t'(pwdata);
-        ADDR_TMPL2:     template_q.bytes[11:8] <= template_word_t'(pwdata);
-        ADDR_TMPL3:     template_q.bytes[15:12] <= template_word_t'(pwdata);
-        ADDR_TMPL_MASK: template_q.mask <= pwdata[TMPL_BYTES-1:0];
-        ADDR_TMPL_CFG: begin
-          template_q.len        <= pwdata[TMPL_LEN_W-1:0];
-          template_q.src_offset <= pwdata[SRC_OFFSET_LSB+:TMPL_IDX_W];
-        end
-        default:        ;
-      endcase
-    end
+  for (genvar i = 0; i < TMPL_WORDS; i++) begin : g_tmpl
+    cty_gated_reg #(
+        .WIDTH(APB_DATA_W)
+    ) u_tmpl (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (tmpl_write[i]),
+        .d    (pwdata),
+        .q    (tmpl_q[i])
+    );
   end
 
-  assign regs_all_enable   = enable_q;
-  assign regs_timebase_cfg = timebase_cfg_q;
-  assign regs_stamp_cfg    = stamp_cfg_q;
-  assign regs_all_template = template_q;
-  assign regs_txins_cfg    = txins_cfg_q;
-  assign regs_flood_cfg    = flood_cfg_q;
-  assign regs_regress_cfg  = regress_cfg_q;
+  cty_gated_reg #(
+      .WIDTH($bits(tmpl_cfg_t))
+  ) u_tmpl_cfg (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (tmpl_cfg_write),
+      .d    ({tmpl_cfg_wdata.mask, tmpl_cfg_wdata.len, tmpl_cfg_wdata.src_offset}),
+      .q    (tmpl_cfg_q)
+  );
 
-  // Issue timebase commands and the stamp pop
-  // The commands act at the edge that ends the access phase, so a preset
-  // is read back from the counter in the next cycle. A PRESET_HI write
-  // while enabled only updates the register, so the load is not issued.
-  always_comb begin
-    regs_timebase_cmd = '0;
-    regs_timebase_cmd.wdata = pwdata;
-    regs_timebase_cmd.preset_value = {pwdata[LOCAL_HI_W-1:0], preset_lo_q};
-    regs_timebase_cmd.arm_value = pwdata[NUM_CMP-1:0];
-    if (write_en) begin
-      case (addr)
-        ADDR_CTRL:        regs_timebase_cmd.relock = pwdata[CTRL_RELOCK_BIT];
-        ADDR_PRESET_HI:   regs_timebase_cmd.preset = !enable_q;
-        ADDR_CMP0_LO:     regs_timebase_cmd.cmp_lo_write[0] = 1'b1;
-        ADDR_CMP0_HI:     regs_timebase_cmd.cmp_hi_write[0] = 1'b1;
-        ADDR_CMP0_PERIOD: regs_timebase_cmd.cmp_period_write[0] = 1'b1;
-        ADDR_CMP1_LO:     regs_timebase_cmd.cmp_lo_write[1] = 1'b1;
-        ADDR_CMP1_HI:     regs_timebase_cmd.cmp_hi_write[1] = 1'b1;
-        ADDR_CMP1_PERIOD: regs_timebase_cmd.cmp_period_write[1] = 1'b1;
-        ADDR_CMP_CTRL:    regs_timebase_cmd.arm_write = '1;
-        default:          ;
-      endcase
-    end
-  end
+  // Pulse width
+  cty_gated_reg #(
+      .WIDTH(PULSE_W)
+  ) u_pulse_width (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (pulse_width_write),
+      .d    (pwdata[PULSE_W-1:0]),
+      .q    (pulse_width_q)
+  );
 
-  assign regs_stamp_pop = write_en && (addr == ADDR_STAMP_POP);
+  // Drive the configuration
+  assign regs_all_enable = ctrl_q.enable;
+
+  assign regs_timebase_cfg = '{
+          slew_shift: slew_q.slew_shift,
+          slew_max: slew_q.slew_max,
+          phase_alarm: limits_q.phase_alarm,
+          pulse_width: pulse_width_q
+      };
+
+  assign regs_stamp_cfg = '{tx_latency: tx_latency_q, rx_latency: rx_latency_q};
+
+  assign regs_all_template = '{
+          bytes: tmpl_q,
+          mask: tmpl_cfg_q.mask,
+          len: tmpl_cfg_q.len,
+          src_offset: tmpl_cfg_q.src_offset
+      };
+
+  assign regs_txins_cfg = '{hop_comp: hop_comp_q};
+
+  assign regs_flood_cfg = '{
+          node_id: ctrl_q.node_id,
+          root_eligible: ctrl_q.root_eligible,
+          sync_period: sync_period_q,
+          root_timeout: root_timeout_q,
+          backoff_unit: backoff_q.backoff_unit,
+          backoff_exp: backoff_q.backoff_exp,
+          max_retries: backoff_q.max_retries,
+          hop_limit: backoff_q.hop_limit
+      };
+
+  assign regs_regress_cfg = '{age_limit: age_limit_q, outlier_limit: limits_q.outlier_limit};
 
   // Capture the snapshot on an NT_LO read
-  assign snapshot_en = read_en && (addr == ADDR_NT_LO);
+  assign snapshot_en = read_en && upper_zero && (word == WORD_NT_LO);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snap_nt_hi_q <= '0;
-      snap_local_q <= '0;
-    end else if (snapshot_en) begin
-      snap_nt_hi_q <= timebase_regs_status.network_time[AIR_TIME_W-1:APB_DATA_W];
-      snap_local_q <= timebase_regs_status.local_time;
-    end
-  end
+  cty_gated_reg #(
+      .WIDTH($bits(snapshot_t))
+  ) u_snapshot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(snapshot_en),
+      .d({
+        timebase_regs_status.network_time[AIR_TIME_W-1:APB_DATA_W], timebase_regs_status.local_time
+      }),
+      .q(snapshot_q)
+  );
 
   // Collect interrupt events
   always_comb begin
@@ -348,6 +581,11 @@ module cty_regs
     irq_event[IRQ_STAMP_OVERFLOW] = stamp_regs_events.overflow;
     irq_event[IRQ_FIT_DROP]       = regress_regs_fit.dropped;
     irq_event[IRQ_SYNC_ACCEPT]    = flood_regs_events.sync_accept;
+    irq_event[IRQ_FCS_ERROR]      = stamp_regs_events.fcs_error;
+    irq_event[IRQ_TX_DONE]        = flood_regs_events.tx_done;
+    irq_event[IRQ_CCA_ABORT]      = flood_regs_events.cca_abort;
+    irq_event[IRQ_SYNC_DROP]      = flood_regs_events.sync_drop;
+    irq_event[IRQ_RADIO_ERROR]    = stamp_regs_events.radio_error;
   end
 
   // Update interrupt status and enable
@@ -355,8 +593,8 @@ module cty_regs
   always_comb begin
     irq_status_d = irq_status_q;
     irq_enable_d = irq_enable_q;
-    if (write_en && (addr == ADDR_IRQ_STATUS)) irq_status_d = irq_status_q & ~pwdata[NUM_IRQ-1:0];
-    if (write_en && (addr == ADDR_IRQ_ENABLE)) irq_enable_d = pwdata[NUM_IRQ-1:0];
+    if (irq_status_write) irq_status_d = irq_status_q & ~pwdata[NUM_IRQ-1:0];
+    if (irq_enable_write) irq_enable_d = pwdata[NUM_IRQ-1:0];
     irq_status_d = irq_status_d | irq_event;
   end
 
@@ -375,154 +613,106 @@ module cty_regs
 
   assign regs_host_irq = irq_q;
 
-  // Collect counter increments and clears
-  always_comb begin
-    count_inc                  = '0;
-    count_inc[CNT_SYNC_ACCEPT] = flood_regs_events.sync_accept;
-    count_inc[CNT_FCS_ERROR]   = stamp_regs_events.fcs_error;
-    count_inc[CNT_TX_DONE]     = flood_regs_events.tx_done;
-    count_inc[CNT_CCA_ABORT]   = flood_regs_events.cca_abort;
-    count_inc[CNT_FIT_DROP]    = regress_regs_fit.dropped;
-    count_inc[CNT_SYNC_DROP]   = flood_regs_events.sync_drop;
-    count_inc[CNT_RADIO_ERROR] = stamp_regs_events.radio_error;
+  // Pack the status words
+  assign status_word = '{
+          root: flood_regs_status.root,
+          hop: flood_regs_status.hop,
+          points: regress_regs_points,
+          role: flood_regs_status.role,
+          in_sync: timebase_regs_status.in_sync,
+          locked: timebase_regs_status.locked
+      };
 
-    count_clear                = '0;
-    if (write_en) begin
-      case (addr)
-        ADDR_CNT0: begin
-          count_clear[CNT_SYNC_ACCEPT] = 1'b1;
-          count_clear[CNT_FCS_ERROR]   = 1'b1;
-        end
-        ADDR_CNT1: begin
-          count_clear[CNT_TX_DONE]   = 1'b1;
-          count_clear[CNT_CCA_ABORT] = 1'b1;
-        end
-        ADDR_CNT2: begin
-          count_clear[CNT_FIT_DROP]  = 1'b1;
-          count_clear[CNT_SYNC_DROP] = 1'b1;
-        end
-        ADDR_CNT3: count_clear[CNT_RADIO_ERROR] = 1'b1;
-        default:   ;
-      endcase
-    end
-  end
-
-  // Count with saturation
-  for (genvar i = 0; i < NUM_CNT; i++) begin : g_count
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) count_q[i] <= '0;
-      else if (count_clear[i]) count_q[i] <= '0;
-      else if (count_inc[i] && !(&count_q[i])) count_q[i] <= count_q[i] + 1'b1;
-    end
-  end
+  // Pass the head as it is, zero while no entry is ready
+  assign stamp_hi_word = '{
+          valid: stamp_regs_head.valid,
+          reserved_hi: '0,
+          is_tx: stamp_regs_head.is_tx,
+          tag: stamp_regs_head.tag,
+          reserved_lo: '0,
+          stamp: stamp_regs_head.stamp[STAMP_W-1:APB_DATA_W]
+      };
 
   // Select read data
   always_comb begin
     read_data = '0;
-    mapped    = 1'b1;
-    case (addr)
-      ADDR_ID: read_data = ID_VALUE;
-      ADDR_VERSION: read_data = VERSION_VALUE;
-      ADDR_CTRL: begin
-        read_data[CTRL_ENABLE_BIT]        = enable_q;
-        read_data[CTRL_ROOT_ELIGIBLE_BIT] = flood_cfg_q.root_eligible;
-      end
-      ADDR_NODE_ID: read_data[NODE_ID_W-1:0] = flood_cfg_q.node_id;
-      ADDR_STATUS: begin
-        read_data[STATUS_LOCKED_BIT]              = timebase_regs_status.locked;
-        read_data[STATUS_IN_SYNC_BIT]             = timebase_regs_status.in_sync;
-        read_data[STATUS_ROLE_LSB+:$bits(role_e)] = flood_regs_status.role;
-        read_data[STATUS_POINTS_LSB+:POINTS_W]    = regress_regs_points;
-        read_data[STATUS_HOP_LSB+:HOP_W]          = flood_regs_status.hop;
-        read_data[STATUS_ROOT_LSB+:NODE_ID_W]     = flood_regs_status.root;
-      end
-      ADDR_IRQ_STATUS: read_data[NUM_IRQ-1:0] = irq_status_q;
-      ADDR_IRQ_ENABLE: read_data[NUM_IRQ-1:0] = irq_enable_q;
-      ADDR_NT_LO: read_data = timebase_regs_status.network_time[APB_DATA_W-1:0];
-      ADDR_NT_HI: read_data = snap_nt_hi_q;
-      ADDR_LOCAL_LO: read_data = snap_local_q[APB_DATA_W-1:0];
-      ADDR_LOCAL_HI: read_data[LOCAL_HI_W-1:0] = snap_local_q[LOCAL_W-1:APB_DATA_W];
-      ADDR_PRESET_LO: read_data = preset_lo_q;
-      ADDR_PRESET_HI: read_data[LOCAL_HI_W-1:0] = preset_hi_q;
-      ADDR_RATE:
-      read_data = {
-        {(APB_DATA_W - RATE_W) {timebase_regs_status.rate[RATE_W-1]}}, timebase_regs_status.rate
-      };
-      ADDR_PHASE_ERR: read_data = unsigned'(timebase_regs_status.phase_err);
-      ADDR_TX_LATENCY: read_data[CAL_W-1:0] = stamp_cfg_q.tx_latency;
-      ADDR_RX_LATENCY: read_data[CAL_W-1:0] = stamp_cfg_q.rx_latency;
-      ADDR_HOP_COMP: read_data[HOP_COMP_W-1:0] = txins_cfg_q.hop_comp;
-      ADDR_SYNC_PERIOD: read_data[TIMER_W-1:0] = flood_cfg_q.sync_period;
-      ADDR_ROOT_TIMEOUT: read_data[TIMER_W-1:0] = flood_cfg_q.root_timeout;
-      ADDR_BACKOFF: begin
-        read_data[BACKOFF_UNIT_W-1:0]             = flood_cfg_q.backoff_unit;
-        read_data[BACKOFF_EXP_LSB+:BACKOFF_EXP_W] = flood_cfg_q.backoff_exp;
-        read_data[MAX_RETRIES_LSB+:RETRY_W]       = flood_cfg_q.max_retries;
-      end
-      ADDR_HOP_LIMIT: read_data[HOP_W-1:0] = flood_cfg_q.hop_limit;
-      ADDR_AGE_LIMIT: read_data[AGE_W-1:0] = regress_cfg_q.age_limit;
-      ADDR_OUTLIER_LIMIT: read_data[OUTLIER_W-1:0] = regress_cfg_q.outlier_limit;
-      ADDR_SLEW: begin
-        read_data[SLEW_SHIFT_W-1:0]         = timebase_cfg_q.slew_shift;
-        read_data[SLEW_MAX_LSB+:SLEW_MAX_W] = timebase_cfg_q.slew_max;
-      end
-      ADDR_PHASE_ALARM: read_data[ALARM_W-1:0] = timebase_cfg_q.phase_alarm;
-      ADDR_TMPL0: read_data = APB_DATA_W'(template_q.bytes[3:0]);
-      ADDR_TMPL1: read_data = APB_DATA_W'(template_q.bytes[7:4]);
-      ADDR_TMPL2: read_data = APB_DATA_W'(template_q.bytes[11:8]);
-      ADDR_TMPL3: read_data = APB_DATA_W'(template_q.bytes[15:12]);
-      ADDR_TMPL_MASK: read_data[TMPL_BYTES-1:0] = template_q.mask;
-      ADDR_TMPL_CFG: begin
-        read_data[TMPL_LEN_W-1:0]             = template_q.len;
-        read_data[SRC_OFFSET_LSB+:TMPL_IDX_W] = template_q.src_offset;
-      end
-
-      // Show the head only while an entry is ready
-      ADDR_STAMP_LO: begin
-        if (stamp_regs_head.valid) read_data = stamp_regs_head.stamp[APB_DATA_W-1:0];
-      end
-      ADDR_STAMP_HI: begin
-        if (stamp_regs_head.valid) begin
-          read_data[STAMP_HI_W-1:0]       = stamp_regs_head.stamp[STAMP_W-1:APB_DATA_W];
-          read_data[STAMP_TAG_LSB+:TAG_W] = stamp_regs_head.tag;
-          read_data[STAMP_TX_BIT]         = stamp_regs_head.is_tx;
-          read_data[STAMP_VALID_BIT]      = 1'b1;
-        end
-      end
-      ADDR_STAMP_POP: read_data = '0;
-
-      ADDR_CMP0_LO: read_data = timebase_regs_status.cmp_value[0][APB_DATA_W-1:0];
-      ADDR_CMP0_HI:
-      read_data[LOCAL_HI_W-1:0] = timebase_regs_status.cmp_value[0][LOCAL_W-1:APB_DATA_W];
-      ADDR_CMP0_PERIOD: read_data = timebase_regs_status.cmp_period[0];
-      ADDR_CMP1_LO: read_data = timebase_regs_status.cmp_value[1][APB_DATA_W-1:0];
-      ADDR_CMP1_HI:
-      read_data[LOCAL_HI_W-1:0] = timebase_regs_status.cmp_value[1][LOCAL_W-1:APB_DATA_W];
-      ADDR_CMP1_PERIOD: read_data = timebase_regs_status.cmp_period[1];
-      ADDR_CMP_CTRL: read_data[NUM_CMP-1:0] = timebase_regs_status.cmp_armed;
-      ADDR_PULSE_WIDTH: read_data[PULSE_W-1:0] = timebase_cfg_q.pulse_width;
-      ADDR_LAST_HOP: read_data[HOP_W-1:0] = flood_regs_status.last_hop;
-      ADDR_LAST_CORR: read_data = flood_regs_status.last_corr;
-      ADDR_CNT0: begin
-        read_data[CNT_W-1:0]         = count_q[CNT_SYNC_ACCEPT];
-        read_data[CNT_HI_LSB+:CNT_W] = count_q[CNT_FCS_ERROR];
-      end
-      ADDR_CNT1: begin
-        read_data[CNT_W-1:0]         = count_q[CNT_TX_DONE];
-        read_data[CNT_HI_LSB+:CNT_W] = count_q[CNT_CCA_ABORT];
-      end
-      ADDR_CNT2: begin
-        read_data[CNT_W-1:0]         = count_q[CNT_FIT_DROP];
-        read_data[CNT_HI_LSB+:CNT_W] = count_q[CNT_SYNC_DROP];
-      end
-      ADDR_CNT3: read_data[CNT_W-1:0] = count_q[CNT_RADIO_ERROR];
-      default: mapped = 1'b0;
-    endcase
+    if (read_en && upper_zero) begin
+      case (word)
+        WORD_ID: read_data = ID_VALUE;
+        WORD_CTRL:
+        read_data = ctrl_word_t'{
+            node_id: ctrl_q.node_id,
+            reserved: '0,
+            relock: 1'b0,
+            root_eligible: ctrl_q.root_eligible,
+            enable: ctrl_q.enable
+        };
+        WORD_STATUS: read_data = status_word;
+        WORD_IRQ_STATUS: read_data[NUM_IRQ-1:0] = irq_status_q;
+        WORD_IRQ_ENABLE: read_data[NUM_IRQ-1:0] = irq_enable_q;
+        WORD_NT_LO: read_data = timebase_regs_status.network_time[APB_DATA_W-1:0];
+        WORD_NT_HI: read_data = snapshot_q.nt_hi;
+        WORD_LOCAL_LO: read_data = snapshot_q.local_time[APB_DATA_W-1:0];
+        WORD_LOCAL_HI: read_data[LOCAL_HI_W-1:0] = snapshot_q.local_time[LOCAL_W-1:APB_DATA_W];
+        WORD_PRESET_LO: read_data = preset_lo_q;
+        WORD_PRESET_HI: read_data = '0;
+        WORD_RATE:
+        read_data = {
+          {(APB_DATA_W - RATE_W) {timebase_regs_status.rate[RATE_W-1]}}, timebase_regs_status.rate
+        };
+        WORD_PHASE_ERR: read_data = unsigned'(timebase_regs_status.phase_err);
+        WORD_TX_LATENCY: read_data[CAL_W-1:0] = tx_latency_q;
+        WORD_RX_LATENCY: read_data[CAL_W-1:0] = rx_latency_q;
+        WORD_HOP_COMP: read_data[HOP_COMP_W-1:0] = hop_comp_q;
+        WORD_SYNC_PERIOD: read_data[SYNC_PERIOD_W-1:0] = sync_period_q;
+        WORD_ROOT_TIMEOUT: read_data[ROOT_TIMEOUT_W-1:0] = root_timeout_q;
+        WORD_BACKOFF: read_data = backoff_q;
+        WORD_AGE_LIMIT: read_data[AGE_W-1:0] = age_limit_q;
+        WORD_LIMITS: read_data = limits_q;
+        WORD_SLEW:
+        read_data = slew_word_t'{
+            slew_max: slew_q.slew_max,
+            reserved: '0,
+            slew_shift: slew_q.slew_shift
+        };
+        WORD_TMPL0: read_data = tmpl_q[0];
+        WORD_TMPL1: read_data = tmpl_q[1];
+        WORD_TMPL2: read_data = tmpl_q[2];
+        WORD_TMPL3: read_data = tmpl_q[3];
+        WORD_TMPL_CFG:
+        read_data = tmpl_cfg_word_t'{
+            reserved_hi: '0,
+            src_offset: tmpl_cfg_q.src_offset,
+            reserved_lo: '0,
+            len: tmpl_cfg_q.len,
+            mask: tmpl_cfg_q.mask
+        };
+        WORD_STAMP_LO: read_data = stamp_regs_head.stamp[APB_DATA_W-1:0];
+        WORD_STAMP_HI: read_data = stamp_hi_word;
+        WORD_STAMP_POP: read_data = '0;
+        WORD_CMP0_LO: read_data = timebase_regs_status.cmp_value[0][APB_DATA_W-1:0];
+        WORD_CMP0_HI:
+        read_data[LOCAL_HI_W-1:0] = timebase_regs_status.cmp_value[0][LOCAL_W-1:APB_DATA_W];
+        WORD_CMP0_PERIOD: read_data = timebase_regs_status.cmp_period[0];
+        WORD_CMP1_LO: read_data = timebase_regs_status.cmp_value[1][APB_DATA_W-1:0];
+        WORD_CMP1_HI:
+        read_data[LOCAL_HI_W-1:0] = timebase_regs_status.cmp_value[1][LOCAL_W-1:APB_DATA_W];
+        WORD_CMP1_PERIOD: read_data = timebase_regs_status.cmp_period[1];
+        WORD_CMP_CTRL: read_data[NUM_CMP-1:0] = timebase_regs_status.cmp_armed;
+        WORD_PULSE_WIDTH: read_data[PULSE_W-1:0] = pulse_width_q;
+        WORD_LAST_HOP: read_data[HOP_W-1:0] = flood_regs_status.last_hop;
+        WORD_LAST_CORR: read_data = flood_regs_status.last_corr;
+        default: ;
+      endcase
+    end
   end
+
+  // Flag words outside the map
+  assign mapped  = word_index <= WORD_LAST_CORR;
 
   // Drive the response
   assign pready  = pready_q;
-  assign prdata  = read_en ? read_data : '0;
-  assign pslverr = access && !mapped;
+  assign prdata  = read_data;
+  assign pslverr = access && !(mapped && upper_zero);
 
 endmodule

@@ -5,31 +5,31 @@
 module cty_regs_chk
   import cty_pkg::*;
 #(
-    parameter int unsigned NUM_IRQ = 11,
-    parameter int unsigned NUM_CNT = 7
+    parameter int unsigned NUM_IRQ = 16
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      psel,
-    input logic                                      penable,
-    input logic                                      pwrite,
-    input logic          [APB_ADDR_W-1:0]            paddr,
-    input logic          [APB_DATA_W-1:0]            pwdata,
-    input logic          [APB_DATA_W-1:0]            prdata,
-    input logic                                      pready,
-    input logic                                      pslverr,
-    input logic                                      regs_host_irq,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           psel,
+    input logic                           penable,
+    input logic                           pwrite,
+    input logic          [APB_ADDR_W-1:0] paddr,
+    input logic          [APB_DATA_W-1:0] pwdata,
+    input logic          [APB_DATA_W-1:0] prdata,
+    input logic                           pready,
+    input logic                           pslverr,
+    input logic                           regs_host_irq,
     // Only the command strobes are checked, not the data they carry
     // verilator lint_off UNUSEDSIGNAL
-    input timebase_cmd_t                             regs_timebase_cmd,
+    input timebase_cmd_t                  regs_timebase_cmd,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                      regs_stamp_pop,
-    input logic          [   NUM_IRQ-1:0]            irq_event,
-    input logic          [   NUM_IRQ-1:0]            irq_status_q,
-    input logic          [   NUM_IRQ-1:0]            irq_enable_q,
-    input logic          [   NUM_CNT-1:0]            count_inc,
-    input logic          [   NUM_CNT-1:0]            count_clear,
-    input logic          [   NUM_CNT-1:0][CNT_W-1:0] count_q
+    input logic                           regs_stamp_pop,
+    input queue_head_t                    stamp_regs_head,
+    input logic                           regs_all_enable,
+    input logic                           upper_zero,
+    input logic                           irq_status_write,
+    input logic          [   NUM_IRQ-1:0] irq_event,
+    input logic          [   NUM_IRQ-1:0] irq_status_q,
+    input logic          [   NUM_IRQ-1:0] irq_enable_q
 );
 
   // Qualify the properties with a sampled reset
@@ -103,29 +103,48 @@ module cty_regs_chk
       irq_event
   ) & ~irq_status_q) == '0);
 
-  // Counters clear, step by one or saturate
-  for (genvar i = 0; i < NUM_CNT; i++) begin : g_count
-    a_count_clear :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count_clear[i] |=> count_q[i] == '0);
+  // Clear only the written ones without an event
+  a_status_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) irq_status_write |=> (
+      irq_status_q & $past(
+      pwdata[NUM_IRQ-1:0] & ~irq_event
+  )) == '0);
 
-    a_count_step :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !count_clear[i] && count_inc[i] && !(&count_q[i]) |=>
-        count_q[i] == $past(
-        count_q[i]
-    ) + 1'b1);
+  a_status_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !irq_status_write |=> (irq_status_q & ~$past(
+      irq_event
+  )) == $past(
+      irq_status_q
+  ));
 
-    a_count_hold :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !count_clear[i] && (!count_inc[i] || (&count_q[i])) |=> $stable(
-        count_q[i]
-    ));
-  end
+  // Upper address bits give an error that reads zero
+  a_upper_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      access && pready && !upper_zero |-> pslverr);
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr |-> prdata == '0);
+
+  a_error_no_command :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr |-> !command);
+
+  // Head is zero while no entry is ready, since it is read as it is
+  a_head_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !stamp_regs_head.valid |-> stamp_regs_head == '0);
+
+  // Preset only while disabled
+  a_preset_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_timebase_cmd.preset |-> !regs_all_enable);
 
 endmodule
 // verilator lint_on SYNCASYNCNET
 
-bind cty_regs cty_regs_chk u_regs_chk (
+bind cty_regs cty_regs_chk #(
+    .NUM_IRQ(NUM_IRQ)
+) u_regs_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .psel             (psel),
@@ -139,10 +158,11 @@ bind cty_regs cty_regs_chk u_regs_chk (
     .regs_host_irq    (regs_host_irq),
     .regs_timebase_cmd(regs_timebase_cmd),
     .regs_stamp_pop   (regs_stamp_pop),
+    .stamp_regs_head  (stamp_regs_head),
+    .regs_all_enable  (regs_all_enable),
+    .upper_zero       (upper_zero),
+    .irq_status_write (irq_status_write),
     .irq_event        (irq_event),
     .irq_status_q     (irq_status_q),
-    .irq_enable_q     (irq_enable_q),
-    .count_inc        (count_inc),
-    .count_clear      (count_clear),
-    .count_q          (count_q)
+    .irq_enable_q     (irq_enable_q)
 );
