@@ -32,7 +32,7 @@ Units
      - eight-point table, age-out, serial least squares, outlier rejection,
        fit with apply instant and target
    * - cty_regs
-     - APB3 slave, configuration, status, snapshot, counters, interrupt
+     - APB3 slave, configuration, status, snapshot, interrupt
 
 cty_tsu instantiates the seven units and the reset synchronizer
 (cty_sync_rst) and contains only wiring. cty_pkg holds the widths, the time
@@ -156,3 +156,72 @@ attempt, and accepts cca_abort only while ``active`` up to and including the
 capture cycle. While TMPL_LEN is outside 3 to 16, cty_txins takes a request
 and ends it at once with the one-cycle ``rejected`` event, without raising
 valid, and cty_flood treats the frame as ended without a retry or a count.
+
+Register block
+~~~~~~~~~~~~~~
+
+cty_regs decodes the word index from PADDR[7:2] and checks PADDR[11:8]
+once. Every word up to LAST_CORR (index 39) is mapped, so the error flag is
+a single compare. The timebase commands and the stamp pop come from the
+same write decode. The read select includes the read strobe, so prdata is
+zero outside a read without a separate output gate. The stamp queue head
+is read as cty_stamp presents it, because cty_stamp drives the whole head
+to zero while no entry is ready. The checker asserts this.
+
+Every configuration word, template word and the snapshot is one
+cty_gated_reg group, loaded by the write of its word or by the NT_LO read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - loaded by
+   * - CTRL (ENABLE, ROOT_ELIGIBLE, NODE_ID)
+     - 18
+     - CTRL write
+   * - PRESET_LO
+     - 32
+     - PRESET_LO write
+   * - TX_LATENCY, RX_LATENCY
+     - 24 each
+     - write of the word
+   * - HOP_COMP, PULSE_WIDTH
+     - 16 each
+     - write of the word
+   * - SYNC_PERIOD, ROOT_TIMEOUT
+     - TIMER_W each
+     - write of the word
+   * - BACKOFF, LIMITS
+     - 32 each
+     - write of the word
+   * - AGE_LIMIT
+     - 20
+     - AGE_LIMIT write
+   * - SLEW
+     - 21
+     - SLEW write
+   * - TMPL0 to TMPL3
+     - 32 each
+     - write of the word
+   * - TMPL_CFG
+     - 25
+     - TMPL_CFG write
+   * - snapshot (NT 63:32, local time)
+     - 80
+     - NT_LO read
+
+IRQ_STATUS (set and clear per bit), IRQ_ENABLE, the interrupt output and
+PREADY stay plain flops. PRESET_HI is not stored, because its write only
+issues the preset. The interrupt output is loaded from the next status and
+enable. Driving it from the status and enable flops instead saves one flop
+but mapped to about 400 more cells in make synth, so it was left
+registered.
+
+Synthesized alone (``make synth DESIGNS=cty_regs``), the block has 2,386
+cells and 566 flops, down from 5,215 cells and 684 flops with the event
+counters and the old map. With TIMER_W = 24 in cty_pkg, as the flood unit
+needs, the same run gives 2,297 cells and 550 flops. Both are under the
+guide of 2,700. Of these cells, the flops and the 18 clock gates account
+for about 590, and most of the rest is the read multiplexer over about 950
+readable bits.
