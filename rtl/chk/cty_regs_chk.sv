@@ -110,13 +110,14 @@ module cty_regs_chk
       pwdata[NUM_IRQ-1:0] & ~irq_event
   )) == '0);
 
+  // Hold every bit without a write, and add the new events
   a_status_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !irq_status_write |=> (irq_status_q & ~$past(
-      irq_event
-  )) == $past(
+      !irq_status_write |=> irq_status_q == ($past(
       irq_status_q
-  ));
+  ) | $past(
+      irq_event
+  )));
 
   // Upper address bits give an error that reads zero
   a_upper_error :
