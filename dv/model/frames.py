@@ -1,8 +1,7 @@
 """Sync frames, the header template and the RX verdict.
 
 A sync frame on air is the PHR (PSDU length), the MAC header, the 17-byte
-sync payload and the FCS. `Template` mirrors TMPL0..3, TMPL_MASK and
-TMPL_CFG; `SyncFields` holds the payload fields; `build_sync_psdu` makes the
+sync payload and the FCS. `Template` mirrors TMPL0..3 and TMPL_CFG; `SyncFields` holds the payload fields; `build_sync_psdu` makes the
 PSDU a node sends; `rx_verdict` decides what a node makes of a received
 frame.
 """
@@ -10,6 +9,8 @@ frame.
 from dataclasses import dataclass, field
 
 from .crc import crc16, fcs_bytes, fcs_ok
+from .regmap import field as register_field
+from .regmap import place
 from .timing import AIR_MASK, CORR_MASK
 
 TEMPLATE_BYTES = 16
@@ -41,18 +42,25 @@ class Template:
         return self.length + SYNC_EXTRA_BYTES
 
     def register_words(self):
-        """Values of TMPL0..TMPL3, TMPL_MASK and TMPL_CFG."""
+        """Values of TMPL0..TMPL3 and TMPL_CFG (mask, length and source offset)."""
         data = self.padded()
         words = [int.from_bytes(data[4 * k : 4 * k + 4], "little") for k in range(4)]
-        config = (self.length & 0x1F) | ((self.src_offset & 0xF) << 8)
+        config = place("TMPL_MASK", self.mask) | place("TMPL_LEN", self.length) | place("SRC_OFFSET", self.src_offset)
         return {
             "TMPL0": words[0],
             "TMPL1": words[1],
             "TMPL2": words[2],
             "TMPL3": words[3],
-            "TMPL_MASK": self.mask & 0xFFFF,
             "TMPL_CFG": config,
         }
+
+    @classmethod
+    def from_registers(cls, words, config):
+        """Template held by TMPL0..TMPL3 words and a TMPL_CFG value."""
+        data = b"".join(word.to_bytes(4, "little") for word in words)
+        length = register_field(config, "TMPL_LEN")
+        return cls(data[:length], register_field(config, "TMPL_MASK"), length,
+                   register_field(config, "SRC_OFFSET"))
 
     def matches(self, header):
         data = self.padded()

@@ -1,15 +1,22 @@
 """Host-visible register behaviour of one node.
 
-`RegisterModel` holds the RW registers, the interrupt status and enable and
-the seven counters. It predicts what a read returns for registers that do
-not depend on time or on the flood state, and applies the same-cycle rules
-of the specification: a W1C loses to a set of the same bit, and a counter
-write loses the increment of that cycle.
+`RegisterModel` holds the RW registers and the interrupt status and enable.
+It predicts what a read returns for registers that do not depend on time or
+on the flood state, and applies the same-cycle rule of the specification
+that a W1C loses to a set of the same bit. The block has no event counters;
+events set interrupt bits (regmap.EVENTS).
 """
 
-from .regmap import COUNTERS, IRQ, REGISTERS
+from .regmap import FIELDS, IRQ, REGISTERS, field, mapped
 
-COUNTER_MAX = 0xFFFF
+
+class RegisterValues(dict):
+    """Register values by name; a field name reads that field of its register."""
+
+    def __missing__(self, name):
+        if name in FIELDS:
+            return field(self[FIELDS[name][0]], name)
+        raise KeyError(name)
 
 
 class RegisterModel:
@@ -17,27 +24,24 @@ class RegisterModel:
         self.reset()
 
     def reset(self):
-        self.values = {name: reg.reset for name, reg in REGISTERS.items()}
-        self.counters = {name: 0 for name in COUNTERS}
+        self.values = RegisterValues({name: reg.reset for name, reg in REGISTERS.items()})
         self.irq_status = 0
 
     # Access rules
     def write(self, name, value):
-        """Apply a host write; returns the events a write raises (stamp pop, relock)."""
+        """Apply a host write; returns the events a write raises (stamp pop, relock, preset)."""
         reg = REGISTERS[name]
         side = {}
         if reg.access == "RW":
             self.values[name] = value & reg.writable
-            if name == "CTRL" and (value >> 2) & 1:
-                side["relock"] = True
+            if value & reg.write_only:
+                side["relock"] = bool(name == "CTRL" and value >> FIELDS["RELOCK"][1] & 1)
         elif reg.access == "W1C":
             self.irq_status &= ~value & reg.writable
-        elif reg.access == "RC":
-            for counter, (register, _, _) in COUNTERS.items():
-                if register == name:
-                    self.counters[counter] = 0
         elif name == "STAMP_POP":
             side["pop"] = True
+        elif name == "PRESET_HI":
+            side["preset"] = (value & reg.write_only) << 32 | self.values["PRESET_LO"]
         return side
 
     def read(self, name):
@@ -45,24 +49,15 @@ class RegisterModel:
         reg = REGISTERS[name]
         if name == "IRQ_STATUS":
             return self.irq_status
-        if reg.access == "RC":
-            value = 0
-            for counter, (register, low, _) in COUNTERS.items():
-                if register == name:
-                    value |= self.counters[counter] << low
-            return value
         if reg.access == "WO":
             return 0
         if reg.access == "RW":
             return self.values[name]
-        if name in ("ID", "VERSION"):
+        if name == "ID":
             return reg.reset
         return None
 
     # Events
-    def count(self, name, amount=1):
-        self.counters[name] = min(COUNTER_MAX, self.counters[name] + amount)
-
     def raise_irq(self, name):
         self.irq_status |= 1 << IRQ[name]
 
@@ -71,7 +66,5 @@ class RegisterModel:
 
 
 def unmapped(offset):
-    """True if a word address is not in the map."""
-    from .regmap import BY_OFFSET
-
-    return (offset & ~3) not in BY_OFFSET
+    """True if a byte address gives PSLVERR."""
+    return not mapped(offset)

@@ -4,7 +4,7 @@ import random
 
 from dv.model.crc import crc16, fcs_bytes, fcs_ok
 from dv.model.frames import SyncFields, Template, air_bytes, build_sync_psdu, corrupt, rx_verdict
-from dv.model.regmap import REGISTERS, check_header, field
+from dv.model.regmap import REGISTERS, check_header, field, timer_ticks, timer_units
 from dv.model.stampq import StampQueue
 from dv.model.timing import (
     first_edge_at_or_after,
@@ -118,8 +118,15 @@ def test_queue_pop_misses_entry_becoming_ready():
 
 
 def test_register_reset_values():
-    assert REGISTERS["BACKOFF"].reset == 0x0304_0050
+    assert REGISTERS["BACKOFF"].reset == 0x0834_0050
     assert REGISTERS["SLEW"].reset == 0xFFFF_000C
+    assert REGISTERS["SYNC_PERIOD"].reset * 256 == 80_000_000
+    assert REGISTERS["ROOT_TIMEOUT"].reset * 256 == 400_000_000
+
+
+def test_timer_units_round_up():
+    assert timer_units(4000) == 16 and timer_units(1500) == 6
+    assert timer_units(4096) == 16 and timer_ticks(timer_units(5000)) == 5120
 
 
 def test_header_agrees():

@@ -28,10 +28,20 @@ Node
     model: dv.model.regs.RegisterModel that tracks every host write.
     Register access by name (offsets from dv.model.regmap): read(name),
     write(name, value), read_field(field), write_field(field, value),
-    read_raw(offset, error_expected) for unmapped addresses.
+    read_raw(offset, error_expected) for unmapped addresses. read and
+    write also take a field name; a field write rewrites its register
+    from the model's copy. read_field of an event name (regmap.EVENTS)
+    returns the host's count of that interrupt bit, see count_events().
     snapshot(): reads NT_LO, NT_HI, LOCAL_LO, LOCAL_HI and returns a
     Snapshot whose edge is the one that ends the NT_LO access phase.
-    configure(...), enable(root_eligible), disable(), relock().
+    configure(...) takes sync_period and root_timeout in ticks and writes
+    them rounded up to 256-tick units (regmap.timer_units), so pass a
+    multiple of 256 where the exact time matters. enable(root_eligible),
+    disable() and relock() keep NODE_ID, which shares CTRL.
+    count_events(names, period) starts an EventCounter (node.events) that
+    polls IRQ_STATUS, counts and clears the event bits; event_counts()
+    returns the counts. Start it before the events, and stop it
+    (await node.events.stop()) before apb_direct.
     reset(cycles) drives rst_n low at a random phase and returns the index
     of the first edge after the synchronized reset is released; the
     node's first cycle out of reset ends at that edge + 1.
@@ -64,9 +74,26 @@ Air (env.air)
     with the SFD on air at t_sfd_fs. frames: every AirFrame sent by a node.
     wait_frame(tx=None, timeout_cycles=...) waits for the next frame sent.
     Delivery: SFD strobe at the receiver's first edge at or after
-    t_sfd + L_rx/64 tick, phase p = round((t_edge - t_detect)/tick * 64)
-    saturated at 63, bytes streamed as the sender's radio takes them, at
-    the earliest in the cycle after the SFD.
+    t_detect = t_sfd + L_rx/64 tick + noise, phase p = round((t_edge -
+    t_detect)/tick * 64) saturated at 63, bytes streamed as the sender's
+    radio takes them, at the earliest in the cycle after the SFD.
+    noise is zero unless CTY_SFD_NOISE_NS (RMS in ns) is set in the
+    environment or sfd_noise(rms_ns, seed) is called: then each delivery
+    draws a Gaussian from its own generator seeded by CTY_SFD_NOISE_SEED
+    (default the test seed). noise_margin() is the RX latency to add so
+    that an early report still follows its SFD; noise_rms_ns() and
+    noise_draws report what was drawn.
+    Flood timing checks, run for every sync frame a node completes and
+    every injected one: each copy of a root and sequence that reaches an
+    enabled node must end within ROOT_TIMEOUT - 1 units (the shortest
+    ROOT_TIMEOUT can be) after the first copy that reached it, and a node
+    completes at most one relay (hop > 0) per root, sequence and restart of
+    that root (a reset of the node with that ID, or root_restarted(id)).
+    A late copy between nodes fails the test; a late injected copy, and an
+    enable within ROOT_TIMEOUT of a disable or reset, are recorded as
+    breaches of the specification's conditions (breaches[node]). A second
+    relay fails the test unless such a breach at that node lies between
+    the two relays.
 
 Time
     Snapshot(edge, time_fs, nt, local); nt is 48.16 unsigned, local 48-bit.
@@ -76,8 +103,11 @@ Time
 Host helpers
     PhaseAlarmHost(node).start(): answers PHASE_ALARM with CTRL.RELOCK and
     clears the bit, as the host software must. relocks counts them.
+    EventCounter (node.count_events()): counts the event bits that took the
+    place of the counters.
 """
 
+import os
 import random
 from collections import deque
 from dataclasses import dataclass, field
@@ -89,12 +119,23 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, Lock, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import Apb3Bus, ApbMaster
 
-from dv.model.frames import Template
-from dv.model.regmap import FIELDS, IRQ, REGISTERS, place
+from dv.model.crc import fcs_ok
+from dv.model.frames import PAYLOAD_BYTES, SYNC_EXTRA_BYTES, SyncFields, Template
+from dv.model.regmap import EVENTS, FIELDS, IRQ, REGISTERS, TIMER_UNIT_TICKS, place, timer_units
 from dv.model.regs import RegisterModel
-from dv.model.timing import AIR_MASK, LOCAL_MASK, first_edge_at_or_after, period_fs, phase_word
+from dv.model.timing import (
+    AIR_MASK,
+    LOCAL_MASK,
+    NOMINAL_PERIOD_FS,
+    first_edge_at_or_after,
+    period_fs,
+    phase_word,
+)
 
 AIR_FIELD = 1 << 16
+EVENT_POLL_CYCLES = 8
+SFD_NOISE_NS = "CTY_SFD_NOISE_NS"
+SFD_NOISE_SEED = "CTY_SFD_NOISE_SEED"
 
 
 def now_fs():
@@ -107,6 +148,14 @@ class Snapshot:
     time_fs: int
     nt: int
     local: int
+
+
+def sync_fields(data, template_length):
+    """Payload fields of a sync frame given as PHR and PSDU, or None for any other frame."""
+    length = data[0] & 0x7F if data else 0
+    if length != template_length + SYNC_EXTRA_BYTES or len(data) < 1 + length or not fcs_ok(data[1:1 + length]):
+        return None
+    return SyncFields.from_payload(data[1 + template_length:1 + template_length + PAYLOAD_BYTES])
 
 
 def interpolate_nt(snapshots, t_fs):
@@ -268,10 +317,10 @@ class Radio:
 
     def _time_index(self):
         """Index of the first time-field byte, counting the PHR as byte 0."""
-        return 1 + (self.node.model.values["TMPL_CFG"] & 0x1F) + 5
+        return 1 + self.node.model.values["TMPL_LEN"] + 5
 
     def _mid_header_index(self):
-        return 1 + (self.node.model.values["TMPL_CFG"] & 0x1F) // 2
+        return 1 + self.node.model.values["TMPL_LEN"] // 2
 
     def drive(self, edge):
         attempt = self.attempt
@@ -403,6 +452,9 @@ class Node:
         self.irq_value = 0
         self.pulse_value = 0
         self.on_edge = []
+        self.events = None
+        self.was_enabled = False
+        self.quiet_from = None
         self.lock = Lock()
         self.log = env.log
         self.in_reset = True
@@ -472,12 +524,18 @@ class Node:
         ends at edge e + 1. on_release(e) is called as rst_n rises, two edges
         before e.
         """
+        # let a host poll in flight finish, because pready drops in reset
+        if self.events is not None:
+            await self.events.pause()
         await RisingEdge(self.clk)
         await Timer(self.env.rng.randrange(1, self.tick_fs // 2), unit="fs")
         self.dut.rst_n[self.index].value = 0
         self.in_reset = True
         self.apb.clear()
+        self.env.air.root_restarted(self.model.values["NODE_ID"])
         self.model.reset()
+        if self.events is not None:
+            self.events.reset()
         self.radio.attempt = None
         self.radio.previous = None
         await self.cycles(cycles)
@@ -488,6 +546,10 @@ class Node:
             on_release(release_edge)
         await self.wait_edge(release_edge)
         self.in_reset = False
+        if self.was_enabled:
+            self.quiet_from = release_edge
+        if self.events is not None:
+            self.events.resume()
         return release_edge
 
     async def apb_direct(self, offset, write=False, data=0):
@@ -496,6 +558,9 @@ class Node:
         Returns (prdata, pslverr) sampled in the access phase. The APB
         master must be idle.
         """
+        if self.lock.locked():
+            raise AssertionError(f"node {self.index}: direct APB access while the APB master is busy; "
+                                 "stop event counting first")
         dut, i = self.dut, self.index
         dut.psel[i].value = 1
         dut.penable[i].value = 0
@@ -525,15 +590,56 @@ class Node:
             await self.apb.write(offset, value & 0xFFFFFFFF, error_expected=error_expected)
 
     async def read(self, name):
-        return await self.read_raw(REGISTERS[name].offset)
+        if name not in REGISTERS:
+            return await self.read_field(name)
+        value = await self.read_raw(REGISTERS[name].offset)
+        if name == "IRQ_STATUS" and self.events is not None:
+            value |= self.events.shadow
+        return value
 
     async def write(self, name, value):
+        if name not in REGISTERS:
+            await self.write_field(name, value)
+            return
+        if name == "CTRL":
+            self._enable_change(value >> FIELDS["ENABLE"][1] & 1)
         self.model.write(name, value)
+        if name == "IRQ_STATUS" and self.events is not None:
+            self.events.shadow &= ~value
         await self.write_raw(REGISTERS[name].offset, value)
 
     async def read_field(self, name):
+        if name in EVENTS:
+            if self.events is None:
+                raise AssertionError(f"node {self.index}: {name} is an interrupt event; "
+                                     "call count_events() before the events to count")
+            return (await self.events.settle())[name]
         register, low, width = FIELDS[name]
         return (await self.read(register) >> low) & ((1 << width) - 1)
+
+    def _enable_change(self, enable):
+        """Record an enable that follows a disable or reset by less than ROOT_TIMEOUT."""
+        edge = self.last_edge()
+        if self.model.values["ENABLE"] and not enable:
+            self.quiet_from = edge
+        elif enable and not self.model.values["ENABLE"] and self.quiet_from is not None:
+            quiet = edge - self.quiet_from
+            limit = self.model.values["ROOT_TIMEOUT"] * TIMER_UNIT_TICKS
+            if quiet < limit:
+                self.env.air.breach(self, edge, f"enabled {quiet} cycles after a disable or reset, "
+                                                f"within ROOT_TIMEOUT ({limit} ticks)")
+        if enable:
+            self.was_enabled = True
+
+    def count_events(self, names=EVENTS, period=EVENT_POLL_CYCLES):
+        """Start the host's event counting on this node; returns the EventCounter."""
+        if self.events is None:
+            self.events = EventCounter(self, names, period).start()
+        return self.events
+
+    async def event_counts(self):
+        """Counts of every counted event, after one more poll."""
+        return await self.events.settle()
 
     async def write_field(self, name, value):
         register, low, width = FIELDS[name]
@@ -555,35 +661,57 @@ class Node:
     async def configure(self, node_id=None, template=None, tx_latency=None, rx_latency=None,
                         hop_comp=None, sync_period=None, root_timeout=None, backoff=None,
                         hop_limit=None, irq_enable=None, **registers):
-        """Write the given settings; backoff is (unit, exp, max_retries)."""
-        values = {
+        """Write the given settings, each register once.
+
+        backoff is (unit, exp, max_retries). sync_period and root_timeout are
+        in ticks and are written as timer_units(ticks), that is rounded up to
+        whole 256-tick units. Other keywords name a register or a field, with
+        the value as the field holds it (SYNC_PERIOD=20 is 20 units).
+        """
+        fields = {
             "NODE_ID": node_id,
+            "HOP_LIMIT": hop_limit,
+        }
+        values = {
             "TX_LATENCY": tx_latency,
             "RX_LATENCY": rx_latency,
             "HOP_COMP": hop_comp,
-            "SYNC_PERIOD": sync_period,
-            "ROOT_TIMEOUT": root_timeout,
-            "HOP_LIMIT": hop_limit,
+            "SYNC_PERIOD": None if sync_period is None else timer_units(sync_period),
+            "ROOT_TIMEOUT": None if root_timeout is None else timer_units(root_timeout),
             "IRQ_ENABLE": irq_enable,
-            **registers,
         }
         if backoff is not None:
-            unit, exp, retries = backoff
-            values["BACKOFF"] = place("BACKOFF_UNIT", unit) | place("BACKOFF_EXP", exp) | place("MAX_RETRIES", retries)
+            fields["BACKOFF_UNIT"], fields["BACKOFF_EXP"], fields["MAX_RETRIES"] = backoff
         if template is not None:
             values.update(template.register_words())
-        for name, value in values.items():
-            if value is not None:
-                await self.write(name, value)
+        for name, value in registers.items():
+            if name in FIELDS:
+                fields[name] = value
+            else:
+                values[name] = value
+
+        # merge the fields into their registers
+        words = {name: value for name, value in values.items() if value is not None}
+        for name, value in fields.items():
+            if value is None:
+                continue
+            register, low, width = FIELDS[name]
+            mask = ((1 << width) - 1) << low
+            word = words.get(register, self.model.values[register])
+            words[register] = (word & ~mask) | place(name, value)
+        for register in REGISTERS:
+            if register in words:
+                await self.write(register, words.pop(register))
+        if words:
+            raise KeyError(f"not registers or fields: {sorted(words)}")
 
     def template(self):
         values = self.model.values
-        data = b"".join(values[f"TMPL{k}"].to_bytes(4, "little") for k in range(4))
-        config = values["TMPL_CFG"]
-        return Template(data[: config & 0x1F], values["TMPL_MASK"], config & 0x1F, (config >> 8) & 0xF)
+        return Template.from_registers([values[f"TMPL{k}"] for k in range(4)], values["TMPL_CFG"])
 
     async def enable(self, root_eligible=False):
-        await self.write("CTRL", 1 | (int(root_eligible) << 1))
+        control = self.model.values["CTRL"] & ~(place("ENABLE", 1) | place("ROOT_ELIGIBLE", 1))
+        await self.write("CTRL", control | place("ENABLE", 1) | place("ROOT_ELIGIBLE", int(root_eligible)))
 
     async def disable(self):
         await self.write("CTRL", self.model.values["CTRL"] & ~1)
@@ -607,6 +735,45 @@ class Air:
         self.rx_latency_override = {}
         self.rng = random.Random(env.seed + 7)
         self._next_id = 0
+
+        # SFD noise from the environment, on its own generator so that loss and
+        # corruption draws stay the same with and without noise
+        self.sfd_noise_ns = float(os.environ.get(SFD_NOISE_NS, "0") or 0)
+        self.sfd_noise_seed = int(os.environ.get(SFD_NOISE_SEED, str(env.seed)))
+        self.noise_rng = random.Random(self.sfd_noise_seed)
+        self.noise_draws = []
+
+        # copies and relays of sync frames by (node, root, seq, root restarts)
+        self.first_copies = {}
+        self.relays = {}
+        self.root_restarts = {}
+        self.breaches = {}
+
+    def sfd_noise(self, rms_ns, seed=None):
+        """Perturb every received SFD by Gaussian noise of rms_ns (0 turns it off)."""
+        self.sfd_noise_ns = float(rms_ns)
+        if seed is not None:
+            self.sfd_noise_seed = seed
+            self.noise_rng = random.Random(seed)
+
+    def noise_margin(self):
+        """RX latency (1/64 tick) to add so that a report 6 sigma early still follows its SFD."""
+        if not self.sfd_noise_ns:
+            return 0
+        return -(-int(6 * self.sfd_noise_ns * 64 * 1e6) // NOMINAL_PERIOD_FS)
+
+    def noise_rms_ns(self):
+        """RMS of the noise drawn so far, in ns."""
+        if not self.noise_draws:
+            return 0.0
+        return (sum(draw * draw for draw in self.noise_draws) / len(self.noise_draws)) ** 0.5 / 1e6
+
+    def _draw_noise(self):
+        if not self.sfd_noise_ns:
+            return 0
+        draw = round(self.noise_rng.gauss(0.0, self.sfd_noise_ns * 1e6))
+        self.noise_draws.append(draw)
+        return draw
 
     def connect(self, a, b, both=True):
         self.links.add((a, b))
@@ -632,8 +799,9 @@ class Air:
             return self.rx_latency_override[node.index]
         return node.model.values["RX_LATENCY"]
 
-    def _delivery(self, receiver, sfd_fs):
-        detect = sfd_fs + round(Fraction(self.rx_latency(receiver) * receiver.tick_fs, 64))
+    def _delivery(self, receiver, sfd_fs, noise_fs=0):
+        """SFD edge and phase word at a receiver; noise_fs moves the reported instant."""
+        detect = sfd_fs + round(Fraction(self.rx_latency(receiver) * receiver.tick_fs, 64)) + noise_fs
         edge, edge_fs = first_edge_at_or_after(detect, receiver.first_edge_fs, receiver.tick_fs)
         phase = phase_word(edge_fs, detect, receiver.tick_fs)
         if edge - 1 <= receiver.last_edge():
@@ -658,7 +826,7 @@ class Air:
             if fault is None and self.rng.random() < self.corrupt_rate.get((a, b), 0.0):
                 fault = (self.rng.randrange(3, 20), self.rng.randrange(8))
             frame.faults[b] = fault
-            edge, phase = self._delivery(receiver, frame.sfd_fs)
+            edge, phase = self._delivery(receiver, frame.sfd_fs, self._draw_noise())
             receiver.rx.schedule(edge, sfd=True, phase=phase)
             receiver.rx.stream_sfd_edge[frame.frame_id] = edge
             frame.deliveries.append((b, edge, phase))
@@ -677,6 +845,59 @@ class Air:
 
     def completed(self, frame):
         self.frames.append(frame)
+
+        # check copies and relays of sync frames
+        sender = self.env.nodes[frame.tx]
+        fields = sync_fields(frame.data, sender.model.values["TMPL_LEN"])
+        if fields is None:
+            return
+        key = (fields.root, fields.seq, self.root_restarts.get(fields.root, 0))
+        for index, _, _ in frame.deliveries:
+            if frame.faults.get(index) is None:
+                receiver = self.env.nodes[index]
+                end = first_edge_at_or_after(sender.edge_time(frame.end_edge), receiver.first_edge_fs,
+                                             receiver.tick_fs)[0] + 1
+                self._copy(receiver, key, end, injected=False)
+        if fields.hop > 0:
+            self._relay(sender, key, frame)
+
+    def root_restarted(self, root_id):
+        """A root starts its sequence again (a reset of the node with that ID)."""
+        self.root_restarts[root_id] = self.root_restarts.get(root_id, 0) + 1
+
+    def breach(self, node, edge, text):
+        """Record that the test broke a flood timing condition at a node."""
+        self.breaches.setdefault(node.index, []).append((edge, text))
+        node.log.warning("node %d: %s", node.index, text)
+
+    def _copy(self, receiver, key, end, injected):
+        """Check a copy of a sync frame against the bound on late copies."""
+        if not receiver.model.values["ENABLE"]:
+            return
+        first = self.first_copies.setdefault((receiver.index,) + key, end)
+        units = receiver.model.values["ROOT_TIMEOUT"]
+        limit = max(0, units - 1) * TIMER_UNIT_TICKS
+        if end - first <= limit:
+            return
+        text = (f"a copy of root {key[0]:#x} seq {key[1]} ended {end - first} cycles after the first copy, "
+                f"later than ROOT_TIMEOUT ({units} units) allows")
+        self.breach(receiver, end, text)
+        if not injected:
+            raise AssertionError(f"air: node {receiver.index}: {text}")
+
+    def _relay(self, sender, key, frame):
+        """Check that a node completes one relay per root and sequence."""
+        history = self.relays.setdefault((sender.index,) + key, [])
+        if history:
+            previous = history[-1].end_edge
+            excuses = [text for edge, text in self.breaches.get(sender.index, [])
+                       if previous <= edge <= frame.end_edge]
+            what = (f"node {sender.index} completed a second relay of root {key[0]:#x} seq {key[1]} "
+                    f"at edge {frame.end_edge}, the first at edge {previous}")
+            if not excuses:
+                raise AssertionError(f"air: {what}")
+            sender.log.warning("%s, after the test broke a timing condition: %s", what, "; ".join(excuses))
+        history.append(frame)
 
     async def wait_frame(self, tx=None, timeout_cycles=1_000_000):
         """Wait for the next frame completed by node tx (any node if None)."""
@@ -697,17 +918,104 @@ class Air:
 
         Returns (sfd_edge, phase, last_byte_edge).
         """
-        edge, phase = self._delivery(receiver, sfd_fs)
+        edge, phase = self._delivery(receiver, sfd_fs, self._draw_noise())
         data = bytearray(air_bytes)
         if fault is not None:
             data[fault[0]] ^= 1 << fault[1]
         last = receiver.rx.send_frame(edge, bytes(data), phase)
         self.injected.append((receiver.index, sfd_fs, edge, phase, last))
+        fields = sync_fields(bytes(data), receiver.model.values["TMPL_LEN"])
+        if fields is not None:
+            self._copy(receiver, (fields.root, fields.seq, self.root_restarts.get(fields.root, 0)), last,
+                       injected=True)
         return edge, phase, last
 
     def _new_id(self):
         self._next_id += 1
         return self._next_id
+
+
+class EventCounter:
+    """Host software that counts interrupt events.
+
+    It reads IRQ_STATUS every `period` cycles, counts each counted bit that
+    it finds set and clears it by W1C. Two events of one kind less than
+    about period + 6 cycles apart are counted once, so use it where events
+    are spaced wider (one per received or sent frame is). Node.read of
+    IRQ_STATUS still returns the bits it cleared until the test clears
+    them. It writes IRQ_STATUS only, so the interrupt line shows the
+    counted bits for a few cycles at most.
+    """
+
+    def __init__(self, node, names=EVENTS, period=EVENT_POLL_CYCLES):
+        self.node = node
+        self.names = tuple(names)
+        self.mask = 0
+        for name in self.names:
+            self.mask |= 1 << IRQ[name]
+        self.period = period
+        self.counts = {name: 0 for name in self.names}
+        self.shadow = 0
+        self.polls = 0
+        self.paused = 0
+        self.busy = False
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+        return self
+
+    def reset(self):
+        self.counts = {name: 0 for name in self.names}
+        self.shadow = 0
+
+    async def pause(self):
+        """Stop polling and wait for a poll in flight to end."""
+        self.paused += 1
+        while self.busy:
+            await RisingEdge(self.node.clk)
+
+    def resume(self):
+        self.paused = max(0, self.paused - 1)
+
+    async def poll(self):
+        node = self.node
+        self.busy = True
+        try:
+            status = await node.read_raw(REGISTERS["IRQ_STATUS"].offset)
+            found = status & self.mask
+            if found:
+                await node.write_raw(REGISTERS["IRQ_STATUS"].offset, found)
+                for name in self.names:
+                    if found >> IRQ[name] & 1:
+                        self.counts[name] += 1
+                self.shadow |= found
+            self.polls += 1
+        finally:
+            self.busy = False
+
+    async def _run(self):
+        while True:
+            await self.node.cycles(self.period)
+            if not self.paused and not self.node.in_reset:
+                await self.poll()
+
+    async def settle(self, cycles=8):
+        """Counts after `cycles` more cycles and one more poll."""
+        await self.node.cycles(cycles)
+        await self.pause()
+        try:
+            if not self.node.in_reset:
+                await self.poll()
+        finally:
+            self.resume()
+        return dict(self.counts)
+
+    async def stop(self):
+        """End counting; the node then reads IRQ_STATUS directly again."""
+        await self.pause()
+        self.task.cancel()
+        self.node.events = None
 
 
 class PhaseAlarmHost:
