@@ -8,7 +8,7 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from dv.model.crc import fcs_ok
 from dv.model.frames import SyncFields, Template, air_bytes, build_sync_psdu, corrupt, with_fcs
-from dv.model.regmap import BY_OFFSET, FIELDS, IRQ, REGISTERS, check_header, field, irq_mask
+from dv.model.regmap import BY_OFFSET, EVENTS, REGISTERS, WORD_SPACE, check_header, field, irq_mask, place
 from dv.model.stampq import StampQueue
 from dv.model.timing import (
     AIR_MASK,
@@ -110,8 +110,13 @@ async def drain_queue(node):
         await node.write("STAMP_POP", 0)
 
 
-async def counter(node, name):
-    return await node.read_field(name)
+async def expect_events(node, what, *names):
+    """Check that exactly the named event bits are set, then clear them."""
+    status = await node.read("IRQ_STATUS")
+    events = irq_mask(*EVENTS)
+    seen = [name for name in EVENTS if status & irq_mask(name)]
+    assert status & events == irq_mask(*names), f"{what}: event bits {seen}, expected {list(names)}"
+    await node.write("IRQ_STATUS", events)
 
 
 def sfd_ahead(node, rng, cycles=30):
@@ -152,6 +157,9 @@ async def test_reset_values(dut):
         value = await node.read(name)
         assert value == reg.reset, f"{name} reads {value:#x}, reset value {reg.reset:#x}"
 
+    identification = await node.read("ID")
+    assert (field(identification, "DEVICE"), field(identification, "MAJOR")) == (0x4354, 2)
+
     dut._log.info("checking writable bits")
     # park both compare values half a wrap away so that arming does not fire
     for name in ("CMP0_HI", "CMP1_HI"):
@@ -167,10 +175,18 @@ async def test_reset_values(dut):
         assert await node.read(name) == 0x8000
         await node.write(name, 0)
 
-    dut._log.info("checking read-only registers ignore writes")
-    for name in ("ID", "VERSION", "STATUS", "RATE", "PHASE_ERR", "LAST_HOP", "LAST_CORR"):
+    dut._log.info("checking CTRL fields with ENABLE clear")
+    await node.write("CTRL", 0xFFFFFFFE)
+    value = await node.read("CTRL")
+    assert value == 0xFFFF0002, f"CTRL holds {value:#x}, expected NODE_ID, ROOT_ELIGIBLE and a RELOCK that reads 0"
+    await node.write("CTRL", 0)
+
+    dut._log.info("checking read-only and write-only registers")
+    for name in ("ID", "STATUS", "RATE", "PHASE_ERR", "LAST_HOP", "LAST_CORR", "STAMP_LO", "STAMP_HI"):
         await node.write_raw(REGISTERS[name].offset, 0xFFFFFFFF)
         assert await node.read(name) == REGISTERS[name].reset, f"{name} changed by a write"
+    for name in ("PRESET_HI", "STAMP_POP"):
+        assert await node.read(name) == 0, f"write-only {name} does not read zero"
     assert await node.read("CTRL") == 0
 
 
@@ -179,20 +195,46 @@ async def test_unmapped_pslverr(dut):
     """Unmapped addresses give PSLVERR and read zero; mapped ones never do."""
     env = await start_env(dut, 12)
     node = env.nodes[0]
-    unmapped = [0x01C, 0x04C, 0x088, 0x08C, 0x09C, 0x0C8, 0x0CC, 0x0E0, 0x100, 0x7FC, 0xFFC]
+    rng = random.Random(12)
+
+    # park both compare values half a wrap away so that an aliased arm would not fire
+    for name in ("CMP0_HI", "CMP1_HI"):
+        await node.write(name, 0x8000)
+    before = {name: await node.read(name) for name, reg in REGISTERS.items() if reg.access == "RW"}
+    snap = await node.snapshot()
+
+    dut._log.info("words past the map")
+    unmapped = [offset for offset in range(0, WORD_SPACE, 4) if offset not in BY_OFFSET]
+    assert unmapped[0] == 0x0A0 and len(unmapped) == 24
     for offset in unmapped:
-        assert offset not in BY_OFFSET
         value = await node.read_raw(offset, error_expected=True)
         assert value == 0, f"unmapped {offset:#05x} reads {value:#x}"
         await node.write_raw(offset, 0xFFFFFFFF, error_expected=True)
+
+    dut._log.info("listed words with PADDR[11:8] set")
+    aliases = [(high << 8) | reg.offset for reg in REGISTERS.values() for high in (1, 8, 15)]
+    aliases += [rng.randrange(0x100, 0x1000) & ~3 for _ in range(24)]
+    for address in aliases:
+        value = await node.read_raw(address, error_expected=True)
+        assert value == 0, f"aliased {address:#05x} reads {value:#x}"
+        await node.write_raw(address, 0xFFFFFFFF, error_expected=True)
+    after = {name: await node.read(name) for name in before}
+    changed = {name: hex(value) for name, value in after.items() if value != before[name]}
+    assert not changed, f"errored writes changed {changed}"
+    later = await node.snapshot()
+    assert later.local == (snap.local + later.edge - snap.edge) & LOCAL_MASK, "an errored write loaded the counter"
+    assert await node.read("IRQ_STATUS") == 0 and await node.read("STATUS") == 0
+    assert (await read_head(node))[0] == 0
+
     dut._log.info("low address bits are ignored")
-    assert await node.read_raw(0x001) == REGISTERS["ID"].reset
-    assert await node.read_raw(0x007) == REGISTERS["VERSION"].reset
-    await node.write_raw(0x00F, 0x1234)
+    assert await node.read_raw(0x003) == REGISTERS["ID"].reset
+    await node.write_raw(0x006, place("NODE_ID", 0x1234))
     assert await node.read("NODE_ID") == 0x1234
+    await node.write_raw(0x093, 0x2)
+    assert await node.read("CMP_CTRL") == 0x2
+    await node.write("CMP_CTRL", 0)
     for name, reg in REGISTERS.items():
-        if reg.access not in ("WO",):
-            await node.read_raw(reg.offset)
+        await node.read_raw(reg.offset)
 
 
 @cocotb.test(**TIMEOUT)
@@ -317,14 +359,11 @@ async def test_rx_filter_and_fcs(dut):
         ("short", bytes([1, 0x55]), False),
         ("hop_limit", air_bytes(sync_frame(root=0x05, seq=2, hop=8)), True),
     ]
-    expected_fcs = expected_accept = 0
     for kind, data, kept in cases:
         sfd_fs = sfd_ahead(node, rng)
         sfd_edge, phase, last = env.air.inject(node, data, sfd_fs)
         await wait_frame_end(node, last)
         entries = await drain_queue(node)
-        expected_fcs += kind in ("fcs_error", "short")
-        expected_accept += kind == "sync"
         cover_frame(kind)
         dut._log.info("%s frame: %d stamps", kind, len(entries))
         if kept:
@@ -332,13 +371,14 @@ async def test_rx_filter_and_fcs(dut):
             check_rx_stamp(node, snap, entries[0][2], sfd_edge, phase, sfd_fs)
         else:
             assert not entries, f"{kind}: stamp not freed"
-        assert await counter(node, "FCS_ERROR") == expected_fcs, f"FCS_ERROR after {kind}"
-        assert await counter(node, "SYNC_ACCEPT") == expected_accept, f"SYNC_ACCEPT after {kind}"
+        if kind == "sync":
+            assert await node.read("IRQ_STATUS") & irq_mask("ROOT_CHANGE"), "adopting the root raised no ROOT_CHANGE"
+        events = {"sync": ["SYNC_ACCEPT"], "fcs_error": ["FCS_ERROR"], "short": ["FCS_ERROR"]}
+        await expect_events(node, f"{kind} frame", *events.get(kind, []))
     status = await node.read("STATUS")
     assert field(status, "ROOT_ID") == 0x05 and field(status, "ROLE") == 1
     assert await node.read("LAST_HOP") == 0
     assert await node.read("LAST_CORR") == 0x0001_2345
-    assert await node.read("IRQ_STATUS") & irq_mask("SYNC_ACCEPT", "ROOT_CHANGE") == irq_mask("SYNC_ACCEPT", "ROOT_CHANGE")
     report_coverage(dut)
 
 
@@ -362,7 +402,7 @@ async def test_fcs_failure_after_stamp(dut):
         assert len(entries) == 1, f"round {round_index}: {len(entries)} stamps"
         check_rx_stamp(node, snap, entries[0][2], sfd_edge, phase, sfd_fs)
         tags.append(entries[0][1])
-    assert await counter(node, "FCS_ERROR") == 4
+        await expect_events(node, f"round {round_index}", "FCS_ERROR")
     assert all((b - a) % 16 == 2 for a, b in zip(tags, tags[1:])), f"tags {tags}"
 
 
@@ -387,7 +427,7 @@ async def test_rx_truncation_and_back_to_back(dut):
     await wait_frame_end(node, last)
     entries = await drain_queue(node)
     assert len(entries) == 1 and entries[0][2] == rx_stamp(node.local_at(cut, snap), 40, RX_LATENCY)
-    assert await counter(node, "FCS_ERROR") == 1
+    await expect_events(node, "truncated frame", "FCS_ERROR")
     cover_frame("truncated")
 
     dut._log.info("back-to-back frames")
@@ -402,6 +442,7 @@ async def test_rx_truncation_and_back_to_back(dut):
     entries = await drain_queue(node)
     assert [entry[2] for entry in entries] == expected, "back-to-back stamps"
     assert [(b[1] - a[1]) % 16 for a, b in zip(entries, entries[1:])] == [1, 1]
+    await expect_events(node, "back-to-back frames")
 
     dut._log.info("bytes without an SFD and before the PHR are ignored")
     edge = node.last_edge() + 10
@@ -419,7 +460,7 @@ async def test_rx_truncation_and_back_to_back(dut):
     await wait_frame_end(node, last)
     entries = await drain_queue(node)
     assert [entry[2] for entry in entries] == [rx_stamp(node.local_at(sfd, snap), 9, RX_LATENCY)]
-    assert await counter(node, "FCS_ERROR") == 1
+    await expect_events(node, "stray bytes")
     report_coverage(dut)
 
 
@@ -432,9 +473,9 @@ async def test_rx_random_traffic(dut):
     await configure_rx(node)
     snap = await node.snapshot()
     model = StampQueue()
-    fcs_errors = 0
     tag = None
     for burst in range(12):
+        fcs_errors = 0
         edge = node.last_edge() + 8
         kinds = [rng.choice(["other", "other", "fcs_error", "truncated", "short"])
                  for _ in range(rng.randrange(1, 6))]
@@ -474,7 +515,8 @@ async def test_rx_random_traffic(dut):
         await node.write("IRQ_STATUS", irq_mask("STAMP_OVERFLOW"))
         model.overflows = 0
         model.clear()
-        assert await counter(node, "FCS_ERROR") == fcs_errors, f"burst {burst} {kinds}: FCS_ERROR"
+        # frames of a burst are too close to count, so check the bit per burst
+        await expect_events(node, f"burst {burst} {kinds}", *(["FCS_ERROR"] if fcs_errors else []))
         dut._log.info("burst %d: %s ok", burst, " ".join(kinds))
     report_coverage(dut)
 
@@ -493,7 +535,7 @@ async def test_enable_toggled_during_rx(dut):
     await node.enable()
     await wait_frame_end(node, last)
     assert not (await drain_queue(node)), "abandoned frame left a stamp"
-    assert await counter(node, "FCS_ERROR") == 0, "abandoned frame got a verdict"
+    await expect_events(node, "abandoned frame")
     cover_frame("abandoned")
 
     dut._log.info("SFDs while disabled are ignored")
@@ -618,6 +660,7 @@ async def test_tx_root_frames(dut):
     """A root sends template, sequence, time at its TX SFD plus HOP_COMP, correction and FCS."""
     env = await start_env(dut, 41)
     node = env.nodes[0]
+    node.count_events()
     await configure_root(node)
     await node.write("IRQ_ENABLE", irq_mask("LOCK", "STAMP_READY"))
     frames = await root_frames(env, 3)
@@ -635,7 +678,10 @@ async def test_tx_root_frames(dut):
         dut._log.info("frame seq %d time %#x ok", fields.seq, fields.time)
     entries = await drain_queue(node)
     assert [(entry[0], entry[2]) for entry in entries][-3:] == [(1, stamp) for stamp in stamps][-3:]
-    assert await counter(node, "TX_DONE") == 3
+    counts = await node.event_counts()
+    dut._log.info("events counted by the host: %s", counts)
+    assert counts["TX_DONE"] == 3, f"TX_DONE counted {counts['TX_DONE']} times for 3 frames"
+    assert sum(counts.values()) == 3, f"other events {counts}"
 
 
 @cocotb.test(**TIMEOUT)
@@ -644,6 +690,7 @@ async def test_tx_to_receiver(dut):
     env = await start_env(dut, 42, nodes=2)
     root, receiver = env.nodes
     env.air.connect(0, 1)
+    receiver.count_events()
     await configure_rx(receiver)
     await receiver.write("NODE_ID", 0x40)
     await configure_root(root)
@@ -654,7 +701,8 @@ async def test_tx_to_receiver(dut):
     entries = await drain_queue(receiver)
     assert entries and not entries[0][0]
     check_rx_stamp(receiver, snap, entries[0][2], edge, phase, frame.sfd_fs)
-    assert await counter(receiver, "SYNC_ACCEPT") == 1
+    counts = await receiver.event_counts()
+    assert counts["SYNC_ACCEPT"] == 1 and sum(counts.values()) == 1, f"receiver events {counts}"
 
 
 @cocotb.test(**TIMEOUT)
@@ -663,6 +711,7 @@ async def test_cca_abort_phases(dut):
     env = await start_env(dut, 43)
     node = env.nodes[0]
     latency = 40 * 64 + 13
+    node.count_events()
     await configure_root(node, tx_latency=latency, sync_period=6000, retries=7)
     phases = ["first_byte", "mid_header", "time_field", "capture", "with_start"]
     aborts = 0
@@ -683,7 +732,8 @@ async def test_cca_abort_phases(dut):
         assert [entry[2] for entry in tx_entries] == [tx_stamp(start_local, latency)], (
             f"{phase}: TX stamps {tx_entries}"
         )
-        assert await counter(node, "CCA_ABORT") == aborts, f"{phase}: CCA_ABORT"
+        counts = await node.event_counts()
+        assert counts["CCA_ABORT"] == aborts, f"{phase}: CCA_ABORT counted {counts['CCA_ABORT']} times"
         dut._log.info("abort at %s: retry sent and restamped", phase)
 
     dut._log.info("abort after the capture is a radio error")
@@ -693,8 +743,9 @@ async def test_cca_abort_phases(dut):
     assert not frame.attempt.aborted
     check_sync_tx(node, frame, snap, tx_latency=latency)
     cover_abort("after_capture")
-    assert await counter(node, "CCA_ABORT") == aborts
-    assert await counter(node, "RADIO_ERROR") == 1
+    counts = await node.event_counts()
+    assert counts["CCA_ABORT"] == aborts and counts["RADIO_ERROR"] == 1, f"events {counts}"
+    assert counts["TX_DONE"] == len(node.radio.frames), f"TX_DONE {counts['TX_DONE']}, frames {len(node.radio.frames)}"
     report_coverage(dut)
 
 
@@ -709,8 +760,10 @@ async def test_tx_fail_after_retries(dut):
     while len(node.radio.attempts) < 3:
         await node.cycles(50)
     await node.cycles(400)
+    # retries can follow an abort within a few cycles, so the bit stands for all three
     assert await node.read("IRQ_STATUS") & irq_mask("TX_FAIL"), "TX_FAIL not raised"
-    assert await counter(node, "CCA_ABORT") == 3
+    assert all(attempt.aborted for attempt in node.radio.attempts[:3])
+    await expect_events(node, "three aborts", "CCA_ABORT")
     assert len(node.radio.attempts) == 3, "frame retried past MAX_RETRIES"
     frame = await env.air.wait_frame(tx=0, timeout_cycles=30_000)
     snap = await node.snapshot()
@@ -737,12 +790,20 @@ async def test_radio_errors(dut):
     env = await start_env(dut, 46)
     node = env.nodes[0]
     await configure_rx(node)
+    for strobe in ("tx_start", "cca_abort", "tx_start"):
+        edge = node.last_edge() + 5
+        node.radio.pulse(edge, **{strobe: True})
+        await node.wait_edge(edge + 8)
+        await expect_events(node, f"{strobe} with no frame", "RADIO_ERROR")
+    assert not (await drain_queue(node)), "stamp allocated with no frame"
+
+    dut._log.info("strobes three cycles apart")
     edge = node.last_edge() + 5
     node.radio.pulse(edge, tx_start=True)
     node.radio.pulse(edge + 3, cca_abort=True)
     node.radio.pulse(edge + 6, tx_start=True)
     await node.wait_edge(edge + 20)
-    assert await counter(node, "RADIO_ERROR") == 3
+    await expect_events(node, "three strobes", "RADIO_ERROR")
     assert not (await drain_queue(node)), "stamp allocated with no frame"
 
     dut._log.info("second tx_start of one attempt")
@@ -755,7 +816,7 @@ async def test_radio_errors(dut):
     frame = await env.air.wait_frame(tx=0, timeout_cycles=30_000)
     snap = await node.snapshot()
     check_sync_tx(node, frame, snap)
-    assert await counter(node, "RADIO_ERROR") == 4
+    await expect_events(node, "second tx_start", "RADIO_ERROR", "TX_DONE")
 
 
 @cocotb.test(**TIMEOUT)
@@ -806,14 +867,15 @@ async def test_reset_first_cycle(dut):
     release = await node.reset(on_release=on_release)
     prdata, error = await node.apb_direct(REGISTERS["ID"].offset)
     assert (prdata, error) == (REGISTERS["ID"].reset, 0), f"first access read {prdata:#x}"
-    await node.apb_direct(REGISTERS["NODE_ID"].offset, write=True, data=0x77)
+    await node.apb_direct(REGISTERS["CTRL"].offset, write=True, data=place("NODE_ID", 0x77))
     assert await node.read("NODE_ID") == 0x77
     snap = await node.snapshot()
     assert snap.local == (snap.edge - release - 1) & LOCAL_MASK, (
         f"local {snap.local} at edge {snap.edge}, released at {release}"
     )
     assert snap.nt == snap.local << 16
-    assert not (await drain_queue(node)) and await counter(node, "FCS_ERROR") == 0
+    assert not (await drain_queue(node))
+    await expect_events(node, "frame at the first cycle after reset")
 
 
 @cocotb.test(**TIMEOUT)
@@ -886,17 +948,17 @@ async def test_local_preset(dut):
     assert len(entries) == 1
     check_rx_stamp(node, snap, entries[0][2], sfd_edge, phase, sfd_fs)
 
-    dut._log.info("PRESET_HI while enabled only updates the register")
+    dut._log.info("PRESET_HI while enabled is ignored")
     await node.write("PRESET_HI", 0x1234)
     later = await node.snapshot()
     assert later.local == (snap.local + later.edge - snap.edge) & LOCAL_MASK
-    assert await node.read("PRESET_HI") == 0x1234
+    assert await node.read("PRESET_HI") == 0, "write-only PRESET_HI does not read zero"
 
 
-# Counters
+# Event bits
 @cocotb.test(**TIMEOUT)
-async def test_counters(dut):
-    """Counters count, a write clears both halves, a clear meeting an increment loses it, and they saturate."""
+async def test_event_bits(dut):
+    """Former counter events set their bits, a W1C meeting an event loses, irq follows IRQ_ENABLE, bits stay set."""
     env = await start_env(dut, 61)
     node = env.nodes[0]
     rng = random.Random(61)
@@ -904,33 +966,77 @@ async def test_counters(dut):
     for _ in range(3):
         _, _, last = env.air.inject(node, air_bytes(corrupt(data_frame(rng), 3)), sfd_ahead(node, rng))
         await wait_frame_end(node, last)
+        await expect_events(node, "corrupted frame", "FCS_ERROR")
     edge = node.last_edge() + 4
     node.radio.pulse(edge, tx_start=True)
     await node.wait_edge(edge + 8)
-    assert await counter(node, "FCS_ERROR") == 3
-    assert await counter(node, "RADIO_ERROR") == 1
-    await node.write("CNT0", 0)
-    assert await node.read("CNT0") == 0
-    assert await counter(node, "RADIO_ERROR") == 1
+    await expect_events(node, "tx_start with no frame", "RADIO_ERROR")
 
-    dut._log.info("sweeping a clear around an increment")
+    dut._log.info("counting events with the host")
+    events = node.count_events()
+    for index in range(5):
+        edge = node.last_edge() + 40
+        node.radio.pulse(edge, tx_start=True)
+        await node.wait_edge(edge)
+    for _ in range(2):
+        _, _, last = env.air.inject(node, air_bytes(corrupt(data_frame(rng), 3)), sfd_ahead(node, rng))
+        await wait_frame_end(node, last)
+    counts = await node.event_counts()
+    dut._log.info("host counts %s after %d polls", counts, events.polls)
+    assert counts["RADIO_ERROR"] == 5 and counts["FCS_ERROR"] == 2 and sum(counts.values()) == 7, f"counts {counts}"
+    await events.stop()
+
+    dut._log.info("sweeping a W1C around a radio error")
+    bit = irq_mask("RADIO_ERROR")
     outcomes = []
-    for offset in range(-2, 6):
-        await node.write("CNT3", 0)
+    for offset in range(-2, 8):
+        await node.write("IRQ_STATUS", bit)
         edge = node.last_edge() + 20
         node.radio.pulse(edge, tx_start=True)
+        # the W1C's access phase ends at edge + offset
         await node.wait_edge(edge + offset - 2)
-        await node.apb_direct(REGISTERS["CNT3"].offset, write=True)
+        await node.apb_direct(REGISTERS["IRQ_STATUS"].offset, write=True, data=bit)
         await node.wait_edge(edge + 12)
-        outcomes.append(await counter(node, "RADIO_ERROR"))
-    dut._log.info("RADIO_ERROR after a clear at strobe %+d..: %s", -2, outcomes)
-    assert set(outcomes) <= {0, 1} and outcomes == sorted(outcomes, reverse=True), f"clear sweep {outcomes}"
-    assert outcomes[0] == 1 and outcomes[-1] == 0
+        outcomes.append((await node.read("IRQ_STATUS")) & bit)
+    dut._log.info("RADIO_ERROR after a W1C at strobe %+d..: %s", -2, [int(bool(o)) for o in outcomes])
+    assert outcomes == sorted(outcomes, reverse=True), f"W1C sweep {outcomes}"
+    assert outcomes[0] == bit and outcomes[-1] == 0, f"W1C sweep {outcomes}"
 
-    dut._log.info("saturating RADIO_ERROR")
-    await node.write("CNT3", 0)
+    dut._log.info("IRQ_ENABLE write meeting the bit")
+    levels = {}
+    node.on_edge.append(lambda node, edge: levels.__setitem__(edge, node.irq_value))
+    edge = node.last_edge() + 4
+    node.radio.pulse(edge, tx_start=True)
+    await node.wait_edge(edge + 10)
+    assert not node.irq_value, "irq high with the bit disabled"
+    await node.apb_direct(REGISTERS["IRQ_ENABLE"].offset, write=True, data=bit)
+    enabled = node.last_edge() - 1
+    await node.cycles(4)
+    assert not levels[enabled] and levels[enabled + 1], (
+        f"irq around the IRQ_ENABLE access ending at edge {enabled}: "
+        f"{[levels.get(enabled + k) for k in range(-1, 3)]}")
+    node.model.write("IRQ_ENABLE", bit)
+    await node.write("IRQ_STATUS", bit)
+    await node.cycles(3)
+    assert not node.irq_value, "irq high after the W1C"
+
+    dut._log.info("an event in the cycle of an IRQ_ENABLE write")
+    await node.write("IRQ_ENABLE", 0)
+    edge = node.last_edge() + 20
+    node.radio.pulse(edge, tx_start=True)
+    await node.wait_edge(edge - 2)
+    await node.apb_direct(REGISTERS["IRQ_ENABLE"].offset, write=True, data=bit)
+    node.model.write("IRQ_ENABLE", bit)
+    await node.wait_edge(edge + 10)
+    assert (await node.read("IRQ_STATUS")) & bit and node.irq_value, "event lost or irq low after the enable"
+    await node.write("IRQ_ENABLE", 0)
+    await node.write("IRQ_STATUS", bit)
+
+    dut._log.info("many events leave the bit set, one W1C clears it")
     edge = node.last_edge() + 4
     for index in range(0x10004):
         node.radio.pulse(edge + index, tx_start=True)
     await node.wait_edge(edge + 0x10010)
-    assert await counter(node, "RADIO_ERROR") == 0xFFFF
+    await expect_events(node, "65540 radio errors", "RADIO_ERROR")
+    await node.cycles(4)
+    await expect_events(node, "after the W1C")
