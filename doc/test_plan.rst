@@ -43,11 +43,38 @@ started at a random phase, at 1 fs resolution. The air model turns a TX SFD
 into receiver SFD strobes with the exact phase word and sends bytes back to
 back. A cycle watchdog fails a test that stops making progress.
 
+The air model can also add Gaussian noise to every received SFD. The noise
+moves the instant that the receiver reports, and the strobe edge and the
+phase word are both taken from the moved instant by the stamp convention of
+the specification. You turn it on with the environment variable
+``CTY_SFD_NOISE_NS`` (RMS in ns) and seed it with ``CTY_SFD_NOISE_SEED``.
+
+The air model checks two flood rules in every test. Each copy of a sync
+frame that reaches an enabled node must end within ROOT_TIMEOUT − 1 units
+after the first copy of the same root and sequence that reached it, which
+is the bound the specification asks you to keep. A late copy between nodes
+fails the test, because the test then runs outside the specification. No
+node may complete two relays of one root and sequence in a whole test,
+counted separately for each restart of the root from reset. A second relay
+fails the test unless the test broke one of the conditions of the
+specification at that node in between (a late injected copy, or an enable
+within ROOT_TIMEOUT of a disable or reset), which the log then names.
+
+The block has no event counters. Tests that count events start a host
+model on the node (``node.count_events()``) that reads IRQ_STATUS every
+8 cycles, counts the event bits it finds and clears them. It counts
+exactly when events of one kind are more than about 14 cycles apart, as
+one event per frame is. Where events come closer, the test checks the bit
+and the testbench's own record of the events instead.
+
 Simulation settings
 -------------------
 
 The network tests shorten every flood time so that a run takes seconds.
-The values are constants at the top of ``dv/tests/test_network_cases.py``:
+The values are constants at the top of ``dv/tests/test_network_cases.py``.
+The testbench writes SYNC_PERIOD and ROOT_TIMEOUT rounded up to whole
+256-tick units, so 5,000 ticks become 20 units (5,120 ticks) and 12,000
+ticks become 47 units (12,032 ticks):
 SYNC_PERIOD 5,000 ticks, ROOT_TIMEOUT 12,000 ticks, BACKOFF_UNIT 32 ticks
 with BACKOFF_EXP 3, MAX_RETRIES 2, HOP_LIMIT 8, AGE_LIMIT 4 (262,144
 ticks), TX latency 200 and RX latency 130 (1/64 tick). The sync period is
@@ -63,53 +90,73 @@ Radio and registers
    * - test
      - checks
    * - test_reset_values
-     - every register's reset value and RW field width
+     - every register's reset value and RW field width, the register
+       header against the map, CTRL fields with RELOCK reading zero,
+       read-only and write-only registers
    * - test_unmapped_pslverr
-     - PSLVERR and zero data on unmapped addresses
+     - PSLVERR and zero data on the 24 unlisted words and on listed words
+       with PADDR[11:8] set, no register or counter changed by them,
+       PADDR[1:0] ignored
    * - test_w1c_collision
      - W1C, a W1C in the cycle its bit is set again, interrupt enable
    * - test_rx_stamp_phase, test_rx_phase_extremes
      - RX stamp = N·64 − p − RX latency against the physical SFD instant,
        phase words 0 and 63
    * - test_rx_filter_and_fcs
-     - template filter, wrong length, bad FCS, short PHR, hop limit
+     - template filter, wrong length, bad FCS, short PHR, hop limit, with
+       exactly the expected event bits (SYNC_ACCEPT, FCS_ERROR) per frame
    * - test_fcs_failure_after_stamp
-     - a stamped frame that fails its FCS leaves no stamp, point or relay
+     - a stamped frame that fails its FCS leaves no stamp, point or relay,
+       FCS_ERROR for each
    * - test_rx_truncation_and_back_to_back
-     - truncation by an early SFD, an SFD in the cycle after a last byte
+     - truncation by an early SFD, an SFD in the cycle after a last byte,
+       FCS_ERROR only for the truncated frame
    * - test_rx_random_traffic
      - random good, corrupted, truncated and short frames against the
-       queue model
+       queue model, FCS_ERROR set after each burst with a failed frame
    * - test_enable_toggled_during_rx
-     - clearing enable abandons a frame in reception (case C3)
+     - clearing enable abandons a frame in reception (case C3), no
+       FCS_ERROR
    * - test_queue_overflow_and_pop, test_pop_meets_ready
      - allocation order, overflow of the oldest ready entry, a pop meeting
        an entry that becomes ready
-   * - test_tx_root_frames, test_tx_to_receiver
+   * - test_tx_root_frames
      - template, sequence byte, inserted time equal to the network time at
-       the sender's own TX SFD plus HOP_COMP, correction, FCS
+       the sender's own TX SFD plus HOP_COMP, correction, FCS, TX_DONE
+       counted once per frame by the host
+   * - test_tx_to_receiver
+     - the receiver stamps the root's SFD instant and counts one
+       SYNC_ACCEPT
    * - test_cca_abort_phases
      - CCA abort at the first byte, mid-header, at the time field and in
-       the capture cycle, each retried and restamped
+       the capture cycle, each retried and restamped, CCA_ABORT counted
+       once per abort, a late abort counted as RADIO_ERROR
    * - test_tx_fail_after_retries
-     - TX_FAIL after MAX_RETRIES aborts
+     - TX_FAIL after MAX_RETRIES aborts, CCA_ABORT set
    * - test_tx_ready_toggling
      - random tx_ready with data held while not taken
    * - test_radio_errors
-     - tx_start and cca_abort with no frame, a second tx_start
+     - tx_start and cca_abort with no frame, each setting RADIO_ERROR, and
+       a second tx_start
    * - test_enable_cleared_tx
      - enable cleared before tx_start, at the time field and mid-payload,
        the frame completes (R5, C4)
-   * - test_reset_first_cycle, test_radio_random_init
-     - APB access, SFD and tx_ready in the first cycle after reset, from
-       several random initial states
+   * - test_reset_first_cycle
+     - APB access (a CTRL write of NODE_ID), SFD and tx_ready in the first
+       cycle after reset, no event bit
+   * - test_radio_random_init
+     - test_reset_first_cycle from several random initial states
    * - test_reset_mid_traffic
      - reset with an RX frame in flight, a TX frame at the time field and
        mid-payload
    * - test_local_preset
-     - preset while disabled and while enabled, counter wrap
-   * - test_counters
-     - counting, clear, a clear meeting an increment, saturation
+     - preset while disabled, counter wrap, a PRESET_HI write while
+       enabled ignored, PRESET_HI reading zero
+   * - test_event_bits
+     - FCS_ERROR and RADIO_ERROR set by their events, host counts of
+       spaced events, a W1C swept around an event, an IRQ_ENABLE write
+       reaching the interrupt in the next cycle and meeting an event,
+       65,540 events leaving the bit set until one W1C
 
 Network and accuracy
 --------------------
@@ -146,9 +193,16 @@ Network and accuracy
        demotion
    * - test_single_hop_accuracy
      - mean absolute error under 15 ns and mean signed error under 3 ns
-       over 64 interpolated instants, pulses within one tick (R7)
+       over 64 interpolated instants, pulses within one tick, each fire
+       checked against snapshots about 30 cycles around it (R7)
    * - test_four_hop_chain
      - error at hop four under 60 ns
+   * - test_network_noisy[test_single_hop_accuracy]
+     - test_single_hop_accuracy with 20 ns RMS noise on every received
+       SFD (seed 2026), same targets
+   * - test_network_noisy[test_four_hop_chain]
+     - test_four_hop_chain with 20 ns RMS noise on every received SFD
+       (seed 2026), same target
    * - test_counter_wrap
      - local counters preset near 2\ :sup:`48` before enabling
    * - test_root_reboot_and_merge

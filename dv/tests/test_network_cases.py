@@ -1258,7 +1258,12 @@ async def test_single_hop_accuracy(dut):
     env = await start_env(dut, 71, ppm, watchdog_cycles=ROOT_TIMEOUT + 40 * SYNC_PERIOD)
     configs = [flood_config(0x0001, eligible=True), flood_config(0x0002)]
     line(env, 2)
-    await configure_all(env, configs)
+
+    # Give noisy SFD reports room to come early
+    rx_latency = RX_LATENCY + env.air.noise_margin()
+    dut._log.info("SFD noise %.1f ns RMS, seed %d, RX latency %d", env.air.sfd_noise_ns,
+                  env.air.sfd_noise_seed, rx_latency)
+    await configure_all(env, configs, rx_latency=rx_latency)
     await enable_all(env, configs)
     await converge(env, [1], ROOT_TIMEOUT + 8 * SYNC_PERIOD)
     await wait_ticks(env, 8 * SYNC_PERIOD)
@@ -1268,19 +1273,31 @@ async def test_single_hop_accuracy(dut):
     errors = compare_snapshots(*snaps)
     mean_abs = sum(abs(e) for e in errors) / len(errors)
     mean_signed = sum(errors) / len(errors)
-    dut._log.info("ACCURACY single_hop mean_abs_ns=%.3f mean_signed_ns=%.3f max_abs_ns=%.3f "
-                  "samples=%d ppm=%s", mean_abs, mean_signed, max(abs(e) for e in errors),
-                  len(errors), ppm)
+    dut._log.info("ACCURACY single_hop noise_ns=%.1f drawn_rms_ns=%.2f draws=%d mean_abs_ns=%.3f "
+                  "mean_signed_ns=%.3f max_abs_ns=%.3f samples=%d ppm=%s", env.air.sfd_noise_ns,
+                  env.air.noise_rms_ns(), len(env.air.noise_draws), mean_abs, mean_signed,
+                  max(abs(e) for e in errors), len(errors), ppm)
 
     # Program compare channel 0 of both nodes to one network time
     outputs = [Outputs(node) for node in env.nodes]
-    before = [await node.snapshot() for node in env.nodes]
-    compare = int(nt_ticks(before[0])) + 2000
+    start = [await node.snapshot() for node in env.nodes]
+    compare = int(nt_ticks(start[0])) + 2000
     for node in env.nodes:
         await node.configure(PULSE_WIDTH=8, CMP0_PERIOD=0, CMP0_LO=compare & 0xFFFFFFFF,
                              CMP0_HI=compare >> 32, CMP_CTRL=1)
-    await wait_ticks(env, 3000)
-    after = [await node.snapshot() for node in env.nodes]
+
+    # Bracket each fire by snapshots about 30 cycles apart, because a slew
+    # bends network time and a wider bracket interpolates it less exactly
+    async def bracket(node, snap):
+        expected = snap.edge + int(compare - nt_ticks(snap))
+        await node.wait_edge(expected - 24)
+        first = await node.snapshot()
+        await node.wait_edge(expected + 8)
+        return first, await node.snapshot()
+
+    tasks = [cocotb.start_soon(bracket(node, start[i])) for i, node in enumerate(env.nodes)]
+    brackets = [await task for task in tasks]
+    await wait_ticks(env, 100)
     rises = [out.pulse_rises for out in outputs]
     assert all(len(r) == 1 for r in rises), f"pulse rises {rises}"
 
@@ -1288,8 +1305,11 @@ async def test_single_hop_accuracy(dut):
     # The pulse is first seen high in the cycle after the edge that fired.
     for i, node in enumerate(env.nodes):
         fire = rises[i][0] - 1
+        before, after = brackets[i]
+        assert before.edge < fire - 1 and after.edge > fire, (
+            f"node {i}: fire at edge {fire} outside the snapshots at {before.edge} and {after.edge}")
         for edge, fires in ((fire, True), (fire - 1, False)):
-            nt = interpolate_nt([before[i], after[i]], node.edge_time(edge))
+            nt = interpolate_nt([before, after], node.edge_time(edge))
             assert compare_fires(int(nt * (1 << 40)), compare) == fires, (
                 f"node {i}: pulse from edge {fire}, NT {float(nt):.4f} at edge {edge}, C {compare}")
     times = [env.nodes[i].edge_time(rises[i][0] - 1) for i in range(2)]
@@ -1308,7 +1328,12 @@ async def test_four_hop_chain(dut):
     env = await start_env(dut, 81, ppm, watchdog_cycles=ROOT_TIMEOUT + 50 * SYNC_PERIOD)
     configs = [flood_config(0x0001, eligible=True)] + [flood_config(0x0010 + i) for i in range(1, 5)]
     line(env, 5)
-    await configure_all(env, configs)
+
+    # Give noisy SFD reports room to come early
+    rx_latency = RX_LATENCY + env.air.noise_margin()
+    dut._log.info("SFD noise %.1f ns RMS, seed %d, RX latency %d", env.air.sfd_noise_ns,
+                  env.air.sfd_noise_seed, rx_latency)
+    await configure_all(env, configs, rx_latency=rx_latency)
     await enable_all(env, configs)
     links = [[abs(i - j) == 1 for j in range(5)] for i in range(5)]
     hops = NetworkModel(configs, links).reached(0)
@@ -1323,8 +1348,9 @@ async def test_four_hop_chain(dut):
     errors = compare_snapshots(*snaps)
     mean_abs = sum(abs(e) for e in errors) / len(errors)
     worst = max(abs(e) for e in errors)
-    dut._log.info("ACCURACY hop_four mean_abs_ns=%.3f mean_signed_ns=%.3f max_abs_ns=%.3f",
-                  mean_abs, sum(errors) / len(errors), worst)
+    dut._log.info("ACCURACY hop_four noise_ns=%.1f drawn_rms_ns=%.2f draws=%d mean_abs_ns=%.3f "
+                  "mean_signed_ns=%.3f max_abs_ns=%.3f", env.air.sfd_noise_ns, env.air.noise_rms_ns(),
+                  len(env.air.noise_draws), mean_abs, sum(errors) / len(errors), worst)
     check_one_relay_per_sequence(env, configs)
     check_relays_after_fit(env, configs, dut._log)
     await replay_counters(env, configs, dut._log)
