@@ -89,7 +89,8 @@ Air (env.air)
     ROOT_TIMEOUT can be) after the first copy that reached it, and a node
     completes at most one relay (hop > 0) per root, sequence and restart of
     that root (a reset of the node with that ID, or root_restarted(id)).
-    A late copy between nodes fails the test; a late injected copy, and an
+    A late copy between nodes fails the test unless the receiver already
+    has a breach since the first copy; a late injected copy, and an
     enable within ROOT_TIMEOUT of a disable or reset, are recorded as
     breaches of the specification's conditions (breaches[node]). A second
     relay fails the test unless such a breach at that node lies between
@@ -881,8 +882,9 @@ class Air:
             return
         text = (f"a copy of root {key[0]:#x} seq {key[1]} ended {end - first} cycles after the first copy, "
                 f"later than ROOT_TIMEOUT ({units} units) allows")
+        excused = any(edge >= first for edge, _ in self.breaches.get(receiver.index, []))
         self.breach(receiver, end, text)
-        if not injected:
+        if not injected and not excused:
             raise AssertionError(f"air: node {receiver.index}: {text}")
 
     def _relay(self, sender, key, frame):
