@@ -1010,7 +1010,7 @@ async def test_event_bits(dut):
     await node.wait_edge(edge + 10)
     assert not node.irq_value, "irq high with the bit disabled"
     await node.apb_direct(REGISTERS["IRQ_ENABLE"].offset, write=True, data=bit)
-    enabled = node.last_edge() - 1
+    enabled = node.last_edge()
     await node.cycles(4)
     assert not levels[enabled] and levels[enabled + 1], (
         f"irq around the IRQ_ENABLE access ending at edge {enabled}: "
