@@ -1314,7 +1314,10 @@ async def test_single_hop_accuracy(dut):
                 f"node {i}: pulse from edge {fire}, NT {float(nt):.4f} at edge {edge}, C {compare}")
     times = [env.nodes[i].edge_time(rises[i][0] - 1) for i in range(2)]
     skew_ticks = abs(times[1] - times[0]) / env.nodes[0].tick_fs
-    dut._log.info("ACCURACY pulse skew_ns=%.3f", skew_ticks * TICK_NS)
+    middle = (times[0] + times[1]) // 2
+    held = interpolate_nt(list(brackets[1]), middle) - interpolate_nt(list(brackets[0]), middle)
+    dut._log.info("ACCURACY pulse skew_ns=%.3f nt_difference_ns=%.3f", skew_ticks * TICK_NS,
+                  float(held) * TICK_NS)
     assert mean_abs < SINGLE_HOP_MEAN_ABS_NS, f"mean |error| {mean_abs:.2f} ns"
     assert abs(mean_signed) < SINGLE_HOP_MEAN_SIGNED_NS, f"mean error {mean_signed:.2f} ns"
     assert skew_ticks <= PULSE_SKEW_TICKS, f"pulse skew {skew_ticks:.2f} ticks"
