@@ -9,11 +9,11 @@ Modules:
   `modular_diff`).
 - frames: `Template`, `SyncFields`, `build_sync_psdu`, `air_bytes`,
   `rx_verdict`, `corrupt`.
-- regmap: `REGISTERS`, `FIELDS`, `IRQ`, `field`, `place`, `irq_mask`,
-  `load_header`, `check_header`.
+- regmap: `REGISTERS`, `FIELDS`, `IRQ`, `EVENTS`, `field`, `place`,
+  `irq_mask`, `timer_units`, `timer_ticks`, `load_header`, `check_header`.
 - stampq: `StampQueue`, the four-entry stamp queue.
-- regs: `RegisterModel`, reset values, access rules, counters and the
-  interrupt status of one node.
+- regs: `RegisterModel`, reset values, access rules and the interrupt
+  status of one node.
 - flood (added by the network tests): flood rules and fit behaviour. It
   imports from the modules above and does not redefine frames or times.
 """
