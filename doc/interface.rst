@@ -500,26 +500,64 @@ frame.
    * - same root, older sequence
      - drop and count
 
-The parent is stale when no sync has been accepted for 2 × SYNC_PERIOD
-ticks. An accepted or adopted sync raises
-SYNC_ACCEPT, updates LAST_HOP and LAST_CORR, and restarts the root timeout.
-Frames dropped and counted increment SYNC_DROP, and so does a good sync
-frame whose stamp was no longer in the queue. A frame from another sender
-with a newer sequence is dropped without a count, and a frame with hop at
-or above HOP_LIMIT is ignored without a count. A sync frame that arrives in
-the cycle in which enable is set is ignored. ROOT_ID keeps the last root
-while the node is unsynced.
+The parent is stale once the flood timer, started at the last accepted or
+adopted sync, has counted 2 × SYNC_PERIOD unit boundaries (see Flood
+timers). A parent never becomes stale while SYNC_PERIOD is 2\ :sup:`23` or
+more, because the timer saturates at 2\ :sup:`24` − 1. An accepted or
+adopted sync raises SYNC_ACCEPT, updates LAST_HOP and LAST_CORR, and starts
+the timer. Frames dropped and counted increment SYNC_DROP, and so does a
+good sync frame whose stamp was no longer in the queue. A frame from
+another sender with a newer sequence is dropped without a count, and a
+frame with hop at or above HOP_LIMIT is ignored without a count. Sync
+frames that arrive during the start-up after enable is set are ignored
+without a count. ROOT_ID keeps the last root while the node is unsynced.
+
+Flood timers
+~~~~~~~~~~~~
+
+SYNC_PERIOD and ROOT_TIMEOUT count units of 256 ticks (3.2 us at 80 MHz).
+The units come from an 8-bit prescaler that is zero in the first cycle
+after reset and increments in every cycle, whether the block is enabled or
+not. A preset of the local counter does not change it, so it equals bits
+7:0 of the local counter until the first preset. A cycle in which the
+prescaler reads 255 is a unit boundary.
+
+The flood timer is started in a cycle c and counts the unit boundaries in
+the cycles after c. With a limit of N units it expires in the cycle after
+the Nth of these boundaries, or in cycle c + 1 when N is 0, and it stays
+expired until it is started again. Its limit is SYNC_PERIOD at the root and
+ROOT_TIMEOUT otherwise. It saturates at 2\ :sup:`24` − 1 units. The timer
+is started in these cycles:
+
+* the last cycle of the start-up after enable is set;
+* the cycle in which a sync is accepted or adopted, which is the third
+  cycle after the last byte of its frame;
+* the cycle of a role change by timeout, election or promotion;
+* the cycle of every root sync request.
+
+Start-up takes the 35 cycles E to E + 34, where E is the cycle in which
+enable is set. In cycle E the LFSR is loaded with NODE_ID (1 if NODE_ID is
+0). It advances by one step in each of the cycles E + 1 to E + 34, and the
+step in cycle E + 34 is the first election stagger draw. The timer is
+started in cycle E + 34. Clearing enable during the start-up ends it, and
+setting enable again starts a new one.
+
+The relay backoff and the election stagger are not counted in units. They
+keep their own tick counter, which starts at the cycle given for each below
+and counts max(1, BACKOFF_UNIT) ticks per drawn slot.
 
 Timeouts, election and promotion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A follower that accepts nothing for ROOT_TIMEOUT ticks becomes root if
-  CTRL.ROOT_ELIGIBLE is set, and unsynced otherwise.
-* An unsynced root-eligible node becomes root when ROOT_TIMEOUT plus a
-  stagger has passed since enable or since it became unsynced. The stagger
-  is the next LFSR draw masked to BACKOFF_EXP bits, times BACKOFF_UNIT
-  ticks. Nodes enabled together therefore rarely elect at once, and two
-  roots settle by the lower-ID rule.
+* A follower whose timer expires, because it accepted nothing for
+  ROOT_TIMEOUT units, becomes root if CTRL.ROOT_ELIGIBLE is set. Otherwise
+  it becomes unsynced and draws a new stagger in that cycle.
+* An unsynced root-eligible node becomes root in cycle d + k ×
+  max(1, BACKOFF_UNIT), where d is the cycle in which its timer expires and
+  k is its latest stagger draw masked to BACKOFF_EXP bits. The timer was
+  started at the end of the start-up or in the cycle in which the node
+  timed out to unsynced. Two nodes that elect themselves at once are
+  settled by the lower-ID rule.
 * A root-eligible follower whose node ID is lower than the root's promotes
   itself to root once it is in sync and has accepted eight points from that
   root, counting the point with which the root was adopted.
@@ -532,60 +570,81 @@ Timeouts, election and promotion
 Sending
 ~~~~~~~
 
-The root requests a sync every SYNC_PERIOD ticks with the next sequence,
-hop 0 and no backoff. A sync not yet sent when the next period starts is
-replaced by the new one.
+The root requests a sync in the cycle in which it becomes root and then in
+every cycle in which its timer expires, with the next sequence, hop 0 and
+no backoff. Each request starts the timer, and expiry follows a unit
+boundary, so every request after the first comes exactly SYNC_PERIOD × 256
+ticks after the one before. A sync not yet sent when the next one is
+requested is replaced by it.
 
 An accepted or adopted sync schedules a relay with the frame's hop + 1 and
 its correction, if hop + 1 is below HOP_LIMIT. A later parent switch does
 not change a pending relay. The relay waits until the timebase has applied
 the fit of its own point, and then for a backoff of (LFSR draw masked to
-BACKOFF_EXP bits) × BACKOFF_UNIT ticks counted from that cycle. The backoff
-starts at the fit because every node applies its fit a fixed time after
-the frame, so a backoff counted from the frame would end before the fit and
-sibling relays would leave in the same cycle. The request is released when
-the backoff has expired and the node is in sync. A relay whose fit is dropped, or whose
-epoch ends, is dropped with it. A newer accepted sequence replaces a
-pending relay. If the older relay is already committed, it completes or
-aborts without retry, and the new one is requested after it ends.
+BACKOFF_EXP bits) × max(1, BACKOFF_UNIT) ticks counted from that cycle. The
+backoff starts at the fit because every node applies its fit a fixed time
+after the frame, so a backoff counted from the frame would end before the
+fit and sibling relays would leave in the same cycle. The request is
+released when the backoff has expired and the node is in sync. A relay
+whose fit is dropped, or whose epoch ends, is dropped with it. A newer
+accepted sequence replaces a pending relay. If the older relay is already
+committed, it completes or aborts without retry, and the new one is
+requested after it ends.
 
 An accepted sequence that gets no relay because of the hop limit still
 cancels the pending relay of the older sequence. A relay whose fit applies
 while the node is not in sync (a one-point step, or a phase alarm) is
-dropped, because no later event would release it. A relay is also never
-scheduled for the root and sequence of the last relay that this node
-committed, whatever the epoch, so a node that loses and regains a root
-cannot send one sequence twice.
+dropped, because no later event would release it.
 
-At most one relay per sequence also relies on one rule for the flood
-timing, which you must keep when you program it: ROOT_TIMEOUT must exceed
-HOP_LIMIT × (MAX_RETRIES + 1) × (2\ :sup:`BACKOFF_EXP` × BACKOFF_UNIT +
-the duration of a sync frame). A shorter timeout lets a node time out and
-readopt the root while copies of an older sequence are still on the air.
+The node remembers the root and sequence of the last relay it committed.
+Only a reset clears this memory, and epochs, role changes and enable do not
+touch it. A sync of the remembered root schedules no relay unless its
+sequence is newer than the remembered one in the serial sense above. Within
+one root a node therefore never relays a sequence twice, however late a
+copy of it arrives. A copy can only be relayed again if the node has
+since become unsynced (by a timeout, by clearing enable or by a reset) and
+has committed a relay of another root. To keep at most one relay per sequence in that case, you must ensure both
+of the following:
+
+* every copy of a sync frame that reaches a node ends within ROOT_TIMEOUT
+  units after the end of the first copy of the same root and sequence that
+  reached it;
+* a node is kept disabled for at least ROOT_TIMEOUT units after its enable
+  is cleared and after a reset.
+
+A timeout to unsynced comes at least ROOT_TIMEOUT units after the node's
+last accepted sync, so the first condition covers it. Note that
+a root that restarts from reset begins again at sequence 1. A node that
+relayed a newer sequence of that root still follows it and takes its
+points, but relays none of its syncs until their sequence is newer than the
+remembered one (at most 32,767 sync periods) or until it commits a relay of
+another root.
 
 A CCA abort retries the same frame after a new backoff counted from the
 abort. A relay retry waits again for in-sync status, and a root sync retry
-waits only for its backoff.
-After MAX_RETRIES retries the frame is dropped and TX_FAIL is raised. At
-most one relay per sequence completes. A BACKOFF_UNIT of zero counts as one
-tick.
+waits only for its backoff. After MAX_RETRIES retries the frame is dropped
+and TX_FAIL is raised. At most one relay per sequence completes. A released
+request raises ``tsu_radio_tx_valid`` three cycles later.
 
 The LFSR is 16 bits with the polynomial x\ :sup:`16` + x\ :sup:`14` +
-x\ :sup:`13` + x\ :sup:`11` + 1. It shifts left and feeds bits 15, 13, 12
-and 10, XORed, into bit 0. It is loaded with NODE_ID (1 if NODE_ID is 0)
-when enable is set. Every draw advances it by one step and uses the new
-state, and the election stagger drawn at enable is the first step after
-the seed. Every node draws a stagger when enable is set and when it becomes
-unsynced, whether it is root-eligible or not. A relay takes its draw when it
-is scheduled, at the accepted frame, even if it is dropped later, and a
-retry takes a new draw at the abort. A released request raises
-``tsu_radio_tx_valid`` three cycles later. The root timeout and the parent
-age count from the third cycle after the last byte of the accepted frame.
+x\ :sup:`13` + x\ :sup:`11` + 1. One step shifts it left and feeds bits 15,
+13, 12 and 10, XORed, into bit 0. Outside the start-up, every draw advances
+it by one step and uses the new state, masked to its low BACKOFF_EXP bits.
+There is at most one draw per cycle. Draws are taken for:
 
-Nodes whose IDs agree in the bits that the first draws expose get the same
-stagger. Two such nodes can elect themselves root in the same cycle, after
-which the lower-ID rule settles them, so a cold start can take one more
-ROOT_TIMEOUT.
+* the election stagger, at the end of the start-up and when a follower
+  times out to unsynced, whether the node is root-eligible or not;
+* a relay backoff, when the relay is scheduled at the accepted frame, even
+  if the relay is dropped later;
+* a retry backoff, at the abort.
+
+Because of the 34 steps of the start-up, a stagger of two or more bits
+depends on every bit of NODE_ID. For every BACKOFF_EXP e from 1 to 5 the
+first staggers of node IDs 1 to 64 take all 2\ :sup:`e` values, and among
+the 256 node IDs that share any one low byte no first stagger is drawn by
+more than 256/2\ :sup:`e` + 1 of them. Two nodes that draw the same stagger
+and are enabled together can still elect themselves in the same cycle, in
+which case a cold start takes one more ROOT_TIMEOUT.
 
 Regression and fit timing
 -------------------------
