@@ -40,111 +40,144 @@ module cty_flood
 );
 
   localparam int unsigned LFSR_W = 16;
-  localparam int unsigned SLOT_W = LFSR_W;
+  localparam int unsigned SLOT_W = (1 << BACKOFF_EXP_W) - 1;
   localparam int unsigned ACCEPT_W = 4;
+  localparam int unsigned START_STEPS = 34;
+  localparam int unsigned START_W = $clog2(START_STEPS + 1);
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
+  localparam int unsigned PARENT_W = NODE_ID_W + HOP_W;
+  localparam int unsigned LAST_W = HOP_W + CORR_W;
+  localparam int unsigned RELAY_W = NODE_ID_W + SEQ_W;
+
+  // Compare by a ripple borrow, which maps to fewer cells than the carry
+  // lookahead that synthesis builds for a relational operator.
+  function automatic logic below(logic [TIMER_W-1:0] a, logic [TIMER_W-1:0] b);
+    logic borrow;
+    borrow = 1'b0;
+    for (int unsigned i = 0; i < TIMER_W; i++) begin
+      borrow = (!a[i] && b[i]) || (!(a[i] ^ b[i]) && borrow);
+    end
+    return borrow;
+  endfunction
+
+  // Test a sequence for newer than another in serial arithmetic
+  function automatic logic newer(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
+    logic borrow;
+    borrow = below(TIMER_W'(a[SEQ_W-2:0]), TIMER_W'(b[SEQ_W-2:0]));
+    return (a != b) && !(a[SEQ_W-1] ^ b[SEQ_W-1] ^ borrow);
+  endfunction
 
   // State registers
-  logic                               enable_q;
-  role_e                              role_q;
-  role_e                              role_d;
-  logic          [     NODE_ID_W-1:0] root_id_q;
-  logic          [     NODE_ID_W-1:0] root_id_d;
-  logic          [         SEQ_W-1:0] seq_q;
-  logic          [         SEQ_W-1:0] seq_d;
-  logic          [         SEQ_W-1:0] sent_seq_q;
-  logic          [     NODE_ID_W-1:0] parent_q;
-  logic          [     NODE_ID_W-1:0] parent_d;
-  logic          [         HOP_W-1:0] parent_hop_q;
-  logic          [         HOP_W-1:0] parent_hop_d;
-  logic          [       EPOCH_W-1:0] epoch_q;
-  logic          [    POINT_ID_W-1:0] point_id_q;
-  logic          [      ACCEPT_W-1:0] accepted_q;
-  logic          [         HOP_W-1:0] last_hop_q;
-  corr_t                              last_corr_q;
-  logic          [       TIMER_W-1:0] timer_q;
-  logic          [       TIMER_W-1:0] timer_d;
-  logic          [        LFSR_W-1:0] lfsr_q;
+  logic                                 enable_q;
+  role_e                                role_q;
+  role_e                                role_d;
+  logic          [       NODE_ID_W-1:0] root_id_q;
+  logic          [       NODE_ID_W-1:0] root_id_d;
+  logic          [           SEQ_W-1:0] seq_q;
+  logic          [           SEQ_W-1:0] seq_d;
+  logic          [           SEQ_W-1:0] sent_seq_q;
+  logic          [       NODE_ID_W-1:0] parent_q;
+  logic          [           HOP_W-1:0] parent_hop_q;
+  logic          [         EPOCH_W-1:0] epoch_q;
+  logic          [      POINT_ID_W-1:0] point_id_q;
+  logic          [        ACCEPT_W-1:0] accepted_q;
+  logic          [           HOP_W-1:0] last_hop_q;
+  corr_t                                last_corr_q;
+  logic          [         TIMER_W-1:0] timer_q;
+  logic          [         TIMER_W-1:0] timer_d;
+  logic          [TIMER_UNIT_SHIFT-1:0] prescale_q;
+  logic          [         START_W-1:0] start_q;
+  logic          [          LFSR_W-1:0] lfsr_q;
+  logic          [          LFSR_W-1:0] lfsr_d;
 
   // Last committed relay
-  logic                               relay_known_q;
-  logic          [     NODE_ID_W-1:0] relay_root_q;
-  logic          [         SEQ_W-1:0] relay_seq_q;
+  logic                                 relay_known_q;
+  logic          [       NODE_ID_W-1:0] relay_root_q;
+  logic          [           SEQ_W-1:0] relay_seq_q;
 
   // Point register
-  logic                               point_valid_q;
-  stamp_t                             point_x_q;
+  logic                                 point_valid_q;
+  stamp_t                               point_x_q;
 
   // Send slot
-  logic                               slot_valid_q;
-  logic                               slot_valid_d;
-  logic                               slot_fit_q;
-  logic                               flight_q;
-  logic                               retry_ok_q;
-  logic                               raised_q;
-  logic          [       RETRY_W-1:0] retries_q;
-  logic          [        SLOT_W-1:0] backoff_slots_q;
-  logic          [        SLOT_W-1:0] backoff_slots_d;
-  logic          [BACKOFF_UNIT_W-1:0] backoff_unit_q;
-  logic          [BACKOFF_UNIT_W-1:0] backoff_unit_d;
+  logic                                 slot_valid_q;
+  logic                                 slot_valid_d;
+  logic                                 slot_fit_q;
+  logic                                 flight_q;
+  logic                                 retry_ok_q;
+  logic                                 raised_q;
+  logic          [         RETRY_W-1:0] retries_q;
+  logic          [          SLOT_W-1:0] backoff_slots_q;
+  logic          [          SLOT_W-1:0] backoff_slots_d;
+  logic          [  BACKOFF_UNIT_W-1:0] backoff_unit_q;
+  logic          [  BACKOFF_UNIT_W-1:0] backoff_unit_d;
 
-  flood_events_t                      events_q;
-  flood_events_t                      events_d;
+  flood_events_t                        events_d;
+  flood_events_t                        events_q;
 
-  // Enable edges
-  logic                               enable_rise;
-  logic                               enable_fall;
+  // Enable edges and start-up
+  // The LFSR steps through the start-up so that the first stagger depends on
+  // every bit of the node ID, and no sync is taken until it ends.
+  logic                                 enable_rise;
+  logic                                 enable_fall;
+  logic                                 starting;
+  logic                                 start_last;
 
   assign enable_rise = regs_flood_enable && !enable_q;
   assign enable_fall = !regs_flood_enable && enable_q;
+  assign starting = start_q != '0;
+  assign start_last = start_q == START_W'(1);
 
   // Timer thresholds
+  logic               unit_boundary;
   logic [TIMER_W-1:0] timer_limit;
   logic               timer_due;
   logic               parent_stale;
 
+  assign unit_boundary = &prescale_q;
   assign timer_limit = (role_q == ROLE_ROOT) ? regs_flood_cfg.sync_period : regs_flood_cfg.root_timeout;
-  assign timer_due = timer_q >= timer_limit;
+  assign timer_due = !below(timer_q, timer_limit);
   // Halve the timer rather than double the period, so that no adder is needed
-  // and a period above 2^31 ticks never makes the parent stale.
-  assign parent_stale = {1'b0, timer_q[TIMER_W-1:1]} >= regs_flood_cfg.sync_period;
+  // and a period of 2^23 units or more never makes the parent stale.
+  assign parent_stale = !below({1'b0, timer_q[TIMER_W-1:1]}, regs_flood_cfg.sync_period);
 
   // Compare the received sync
   // A sync that meets an offered request that is not taken is ignored, because
   // the request is formed from the state that the sync would change. In
   // cty_tsu the TX unit is always ready when a request is offered.
-  logic                     slot_hold;
-  sync_fields_t             sync_fields;
-  logic                     sync_in;
-  logic                     root_own;
-  logic                     root_lower;
-  logic                     root_same;
-  logic         [SEQ_W-1:0] seq_diff;
-  logic                     seq_newer;
-  logic                     seq_same;
-  logic                     from_parent;
-  logic                     hop_not_worse;
-  logic                     hop_better;
-  logic         [  HOP_W:0] relay_hop;
-  logic                     relay_repeat;
-  logic                     relay_allowed;
+  logic                   slot_hold;
+  sync_fields_t           sync_fields;
+  logic                   sync_in;
+  logic                   root_own;
+  logic                   root_lower;
+  logic                   root_same;
+  logic                   seq_newer;
+  logic                   seq_same;
+  logic                   from_parent;
+  logic                   hop_not_worse;
+  logic                   hop_better;
+  logic         [HOP_W:0] relay_hop;
+  logic                   relay_repeat;
+  logic                   relay_allowed;
 
   assign sync_fields = stamp_flood_sync.fields;
-  assign sync_in = stamp_flood_sync.valid && regs_flood_enable && enable_q && !slot_hold
-      && (sync_fields.hop < regs_flood_cfg.hop_limit);
+  assign sync_in = stamp_flood_sync.valid && regs_flood_enable && enable_q && !starting
+      && !slot_hold && (sync_fields.hop < regs_flood_cfg.hop_limit);
   assign root_own = sync_fields.root == regs_flood_cfg.node_id;
-  assign root_lower = sync_fields.root < root_id_q;
+  assign root_lower = below(TIMER_W'(sync_fields.root), TIMER_W'(root_id_q));
   assign root_same = sync_fields.root == root_id_q;
-  assign seq_diff = sync_fields.seq - seq_q;
-  assign seq_newer = (seq_diff != '0) && !seq_diff[SEQ_W-1];
-  assign seq_same = seq_diff == '0;
+  assign seq_newer = newer(sync_fields.seq, seq_q);
+  assign seq_same = sync_fields.seq == seq_q;
   assign from_parent = sync_fields.src == parent_q;
-  assign hop_not_worse = sync_fields.hop <= parent_hop_q;
-  assign hop_better = sync_fields.hop < parent_hop_q;
+  assign hop_better = below(TIMER_W'(sync_fields.hop), TIMER_W'(parent_hop_q));
+  assign hop_not_worse = hop_better || (sync_fields.hop == parent_hop_q);
   // A taken sync has its hop below the limit, so equality ends the relay
   assign relay_hop = {1'b0, sync_fields.hop} + 1'b1;
-  assign relay_repeat = relay_known_q && (sync_fields.root == relay_root_q)
-      && (sync_fields.seq == relay_seq_q);
+  // Refuse every sequence of the remembered root that is not newer, so a late
+  // copy is never relayed twice however long it was delayed.
+  assign relay_repeat = relay_known_q && (sync_fields.root == relay_root_q) && !newer(
+      sync_fields.seq, relay_seq_q
+  );
   assign relay_allowed = (relay_hop != {1'b0, regs_flood_cfg.hop_limit}) && !relay_repeat;
 
   // Classify the received sync
@@ -208,7 +241,6 @@ module cty_flood
 
   // Role changes
   logic             promote_ready;
-  logic [SEQ_W-1:0] sent_diff;
   logic [SEQ_W-1:0] seq_base;
   logic [SEQ_W-1:0] seq_next;
   logic             epoch_step;
@@ -216,20 +248,16 @@ module cty_flood
   logic             stagger_load;
   logic             root_sync;
 
-  assign promote_ready = regs_flood_cfg.root_eligible && timebase_flood_state.in_sync
-      && (regs_flood_cfg.node_id < root_id_q) && accepted_q[ACCEPT_W-1];
+  assign promote_ready = regs_flood_cfg.root_eligible && timebase_flood_state.in_sync && below(
+      TIMER_W'(regs_flood_cfg.node_id), TIMER_W'(root_id_q)
+  ) && accepted_q[ACCEPT_W-1];
 
   // Continue from the newer of the accepted and the own root sequence
-  assign sent_diff = sent_seq_q - seq_q;
-  assign seq_base = ((sent_diff != '0) && !sent_diff[SEQ_W-1]) ? sent_seq_q : seq_q;
+  assign seq_base = newer(sent_seq_q, seq_q) ? sent_seq_q : seq_q;
   assign seq_next = seq_base + 1'b1;
 
   always_comb begin
     role_d        = role_q;
-    root_id_d     = root_id_q;
-    seq_d         = seq_q;
-    parent_d      = parent_q;
-    parent_hop_d  = parent_hop_q;
     epoch_step    = 1'b0;
     timer_restart = 1'b0;
     stagger_load  = 1'b0;
@@ -238,29 +266,21 @@ module cty_flood
     if (enable_fall) begin
       role_d     = ROLE_UNSYNCED;
       epoch_step = 1'b1;
-    end else if (enable_rise) begin
+    end else if (enable_rise || starting) begin
+      // Hold the timer at zero until the start-up ends
       timer_restart = 1'b1;
-      stagger_load  = 1'b1;
+      stagger_load  = start_last;
     end else if (sync_take) begin
       role_d        = ROLE_FOLLOWER;
-      root_id_d     = sync_fields.root;
-      seq_d         = sync_fields.seq;
-      parent_d      = sync_fields.src;
-      parent_hop_d  = sync_fields.hop;
       epoch_step    = sync_adopt;
       timer_restart = 1'b1;
-    end else if (sync_switch) begin
-      parent_d     = sync_fields.src;
-      parent_hop_d = sync_fields.hop;
-    end else if (regs_flood_enable && !slot_hold) begin
+    end else if (regs_flood_enable && !slot_hold && !sync_switch) begin
       // Timeouts, election, promotion and the root period wait while a
       // request is offered and not taken, so the offered frame stays intact.
       case (role_q)
         ROLE_FOLLOWER: begin
           if (promote_ready || (timer_due && regs_flood_cfg.root_eligible)) begin
             role_d    = ROLE_ROOT;
-            root_id_d = regs_flood_cfg.node_id;
-            seq_d     = seq_next;
             root_sync = 1'b1;
           end else if (timer_due) begin
             role_d       = ROLE_UNSYNCED;
@@ -272,8 +292,6 @@ module cty_flood
         ROLE_UNSYNCED: begin
           if (regs_flood_cfg.root_eligible && timer_due && backoff_expired) begin
             role_d        = ROLE_ROOT;
-            root_id_d     = regs_flood_cfg.node_id;
-            seq_d         = seq_next;
             root_sync     = 1'b1;
             epoch_step    = 1'b1;
             timer_restart = 1'b1;
@@ -281,7 +299,6 @@ module cty_flood
         end
         ROLE_ROOT: begin
           if (timer_due) begin
-            seq_d         = seq_next;
             root_sync     = 1'b1;
             timer_restart = 1'b1;
           end
@@ -293,23 +310,24 @@ module cty_flood
     end
   end
 
-  // Count ticks since the last restart
-  always_comb begin
-    if (!regs_flood_enable) begin
-      timer_d = '0;
-    end else if (timer_restart) begin
-      timer_d = TIMER_W'(1'b1);
-    end else if (timer_q != '1) begin
-      timer_d = timer_q + 1'b1;
-    end else begin
-      timer_d = timer_q;
-    end
-  end
+  // Root ID and sequence follow an accepted sync or the own root
+  logic root_load;
+  logic parent_load;
+
+  assign root_load = sync_take || root_sync;
+  assign parent_load = sync_take || sync_switch;
+  assign root_id_d = sync_take ? sync_fields.root : regs_flood_cfg.node_id;
+  assign seq_d = sync_take ? sync_fields.seq : seq_next;
+
+  // Count units since the last restart
+  logic timer_load;
+
+  assign timer_load = timer_restart || (unit_boundary && (timer_q != '1));
+  assign timer_d = timer_restart ? '0 : timer_q + 1'b1;
 
   // Draw from the LFSR
-  logic [LFSR_W-1:0] lfsr_base;
   logic [LFSR_W-1:0] lfsr_draw;
-  logic [LFSR_W-1:0] backoff_mask;
+  logic [SLOT_W-1:0] backoff_mask;
   logic              relay_write;
   logic              slot_write;
   logic              slot_drop;
@@ -317,21 +335,18 @@ module cty_flood
   logic              fit_unsynced;
   logic              fit_dropped;
   logic              retry_allowed;
+  logic              retries_left;
   logic              retry_start;
   logic              retry_fail;
   logic              draw_en;
+  logic              lfsr_load;
+
+  assign lfsr_draw = {lfsr_q[LFSR_W-2:0], ^(lfsr_q & LFSR_TAPS)};
+  assign lfsr_d = enable_rise ? ((regs_flood_cfg.node_id == '0) ? LFSR_W'(1) : regs_flood_cfg.node_id)
+      : lfsr_draw;
 
   always_comb begin
-    if (enable_rise) begin
-      lfsr_base = (regs_flood_cfg.node_id == '0) ? LFSR_W'(1) : regs_flood_cfg.node_id;
-    end else begin
-      lfsr_base = lfsr_q;
-    end
-    lfsr_draw = {lfsr_base[LFSR_W-2:0], ^(lfsr_base & LFSR_TAPS)};
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < LFSR_W; i++) begin
+    for (int unsigned i = 0; i < SLOT_W; i++) begin
       backoff_mask[i] = i < 32'(regs_flood_cfg.backoff_exp);
     end
   end
@@ -349,9 +364,11 @@ module cty_flood
   assign slot_drop = !slot_hold && (epoch_step || sync_take || fit_dropped || fit_unsynced);
   assign retry_allowed = flight_q && txins_flood_state.aborted && retry_ok_q && !slot_write
       && !slot_drop && regs_flood_enable && enable_q;
-  assign retry_start = retry_allowed && (retries_q < regs_flood_cfg.max_retries);
-  assign retry_fail = retry_allowed && (retries_q >= regs_flood_cfg.max_retries);
+  assign retries_left = retries_q < regs_flood_cfg.max_retries;
+  assign retry_start = retry_allowed && retries_left;
+  assign retry_fail = retry_allowed && !retries_left;
   assign draw_en = relay_write || retry_start || stagger_load;
+  assign lfsr_load = enable_rise || starting || draw_en;
 
   always_comb begin
     if (slot_write) begin
@@ -367,9 +384,10 @@ module cty_flood
     end
   end
 
-  // Count the backoff in whole units
+  // Count the backoff in exact ticks
   logic backoff_load;
   logic backoff_count;
+  logic backoff_step;
   logic unit_last;
 
   // Hold a relay's drawn backoff until its own fit has applied. Siblings apply
@@ -379,16 +397,13 @@ module cty_flood
   assign backoff_count = regs_flood_enable && !backoff_expired
       && ((role_q == ROLE_UNSYNCED) ? timer_due : slot_fit_q);
   assign unit_last = backoff_unit_q[BACKOFF_UNIT_W-1:1] == '0;
+  assign backoff_step = backoff_load || (backoff_count && unit_last);
+  assign backoff_slots_d = backoff_load ? (root_sync ? '0 : (lfsr_draw[SLOT_W-1:0] & backoff_mask))
+      : backoff_slots_q - 1'b1;
 
   // Reload the unit whenever the count stands, because a relay count may
   // start long after its load.
   always_comb begin
-    backoff_slots_d = backoff_slots_q;
-    if (backoff_load) begin
-      backoff_slots_d = root_sync ? '0 : (lfsr_draw & backoff_mask);
-    end else if (backoff_count && unit_last) begin
-      backoff_slots_d = backoff_slots_q - 1'b1;
-    end
     if (backoff_load || !backoff_count || unit_last) begin
       backoff_unit_d = regs_flood_cfg.backoff_unit;
     end else begin
@@ -406,53 +421,120 @@ module cty_flood
     events_d.cca_abort   = txins_flood_state.aborted;
   end
 
-  // Role and root state
+  // Role, prescaler and start-up
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q     <= 1'b0;
-      role_q       <= ROLE_UNSYNCED;
-      root_id_q    <= '0;
-      seq_q        <= '0;
-      sent_seq_q   <= '0;
-      parent_q     <= '0;
-      parent_hop_q <= '0;
-      epoch_q      <= '0;
-      timer_q      <= '0;
-      events_q     <= '0;
+      enable_q   <= 1'b0;
+      role_q     <= ROLE_UNSYNCED;
+      prescale_q <= '0;
+      start_q    <= '0;
+      events_q   <= '0;
     end else begin
-      enable_q     <= regs_flood_enable;
-      role_q       <= role_d;
-      root_id_q    <= root_id_d;
-      seq_q        <= seq_d;
-      parent_q     <= parent_d;
-      parent_hop_q <= parent_hop_d;
-      timer_q      <= timer_d;
-      events_q     <= events_d;
-      if (epoch_step) epoch_q <= epoch_q + 1'b1;
-      if (root_sync) sent_seq_q <= seq_next;
+      enable_q   <= regs_flood_enable;
+      role_q     <= role_d;
+      prescale_q <= prescale_q + 1'b1;
+      events_q   <= events_d;
+      if (!regs_flood_enable) begin
+        start_q <= '0;
+      end else if (enable_rise) begin
+        start_q <= START_W'(START_STEPS);
+      end else if (starting) begin
+        start_q <= start_q - 1'b1;
+      end
     end
   end
+
+  // Root and sequence groups
+  cty_gated_reg #(
+      .WIDTH(NODE_ID_W)
+  ) u_root_id (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (root_load),
+      .d    (root_id_d),
+      .q    (root_id_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(SEQ_W)
+  ) u_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (root_load),
+      .d    (seq_d),
+      .q    (seq_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(SEQ_W)
+  ) u_sent_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (root_sync),
+      .d    (seq_next),
+      .q    (sent_seq_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(PARENT_W)
+  ) u_parent (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (parent_load),
+      .d    ({sync_fields.src, sync_fields.hop}),
+      .q    ({parent_q, parent_hop_q})
+  );
+
+  cty_gated_reg #(
+      .WIDTH(EPOCH_W)
+  ) u_epoch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (epoch_step),
+      .d    (epoch_q + 1'b1),
+      .q    (epoch_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(TIMER_W)
+  ) u_timer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (timer_load),
+      .d    (timer_d),
+      .q    (timer_q)
+  );
 
   // Accepted points
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      point_id_q  <= '0;
-      accepted_q  <= '0;
-      last_hop_q  <= '0;
-      last_corr_q <= '0;
-    end else begin
-      if (sync_take) point_id_q <= point_id_q + 1'b1;
-      if (sync_adopt) begin
-        accepted_q <= ACCEPT_W'(1);
-      end else if (sync_accept && !accepted_q[ACCEPT_W-1]) begin
-        accepted_q <= accepted_q + 1'b1;
-      end
-      if (sync_take) begin
-        last_hop_q  <= sync_fields.hop;
-        last_corr_q <= sync_fields.corr;
-      end
+      accepted_q <= '0;
+    end else if (sync_adopt) begin
+      accepted_q <= ACCEPT_W'(1);
+    end else if (sync_accept && !accepted_q[ACCEPT_W-1]) begin
+      accepted_q <= accepted_q + 1'b1;
     end
   end
+
+  cty_gated_reg #(
+      .WIDTH(POINT_ID_W)
+  ) u_point_id (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sync_take),
+      .d    (point_id_q + 1'b1),
+      .q    (point_id_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(LAST_W)
+  ) u_last (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sync_take),
+      .d    ({sync_fields.hop, sync_fields.corr}),
+      .q    ({last_hop_q, last_corr_q})
+  );
 
   // Load the point stamp every cycle because only the valid bit qualifies it.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -468,20 +550,17 @@ module cty_flood
   // Send slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q    <= 1'b0;
-      slot_fit_q      <= 1'b0;
-      flight_q        <= 1'b0;
-      retry_ok_q      <= 1'b0;
-      raised_q        <= 1'b0;
-      retries_q       <= '0;
-      backoff_slots_q <= '0;
-      backoff_unit_q  <= '0;
-      lfsr_q          <= '0;
+      slot_valid_q   <= 1'b0;
+      slot_fit_q     <= 1'b0;
+      flight_q       <= 1'b0;
+      retry_ok_q     <= 1'b0;
+      raised_q       <= 1'b0;
+      retries_q      <= '0;
+      backoff_unit_q <= '0;
     end else begin
-      slot_valid_q    <= slot_valid_d;
-      raised_q        <= slot_hold;
-      backoff_slots_q <= backoff_slots_d;
-      backoff_unit_q  <= backoff_unit_d;
+      slot_valid_q   <= slot_valid_d;
+      raised_q       <= slot_hold;
+      backoff_unit_q <= backoff_unit_d;
 
       if (request_taken) begin
         flight_q <= 1'b1;
@@ -505,10 +584,28 @@ module cty_flood
         if (fit_applied) slot_fit_q <= 1'b1;
         if (retry_start) retries_q <= retries_q + 1'b1;
       end
-
-      if (draw_en) lfsr_q <= lfsr_draw;
     end
   end
+
+  cty_gated_reg #(
+      .WIDTH(SLOT_W)
+  ) u_backoff_slots (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (backoff_step),
+      .d    (backoff_slots_d),
+      .q    (backoff_slots_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(LFSR_W)
+  ) u_lfsr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (lfsr_load),
+      .d    (lfsr_d),
+      .q    (lfsr_q)
+  );
 
   // Remember the last committed relay across epochs
   logic relay_commit;
@@ -518,14 +615,20 @@ module cty_flood
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       relay_known_q <= 1'b0;
-      relay_root_q  <= '0;
-      relay_seq_q   <= '0;
     end else if (relay_commit) begin
       relay_known_q <= 1'b1;
-      relay_root_q  <= root_id_q;
-      relay_seq_q   <= seq_q;
     end
   end
+
+  cty_gated_reg #(
+      .WIDTH(RELAY_W)
+  ) u_relay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (relay_commit),
+      .d    ({root_id_q, seq_q}),
+      .q    ({relay_root_q, relay_seq_q})
+  );
 
   // Outputs
   assign flood_all_epoch = epoch_q;

@@ -56,7 +56,8 @@ package cty_pkg;
   // Host-visible widths
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
-  localparam int unsigned TIMER_W = 32;
+  localparam int unsigned TIMER_W = 24;
+  localparam int unsigned TIMER_UNIT_SHIFT = 8;
   localparam int unsigned BACKOFF_UNIT_W = 16;
   localparam int unsigned BACKOFF_EXP_W = 4;
   localparam int unsigned RETRY_W = 4;

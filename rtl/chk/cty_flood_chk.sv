@@ -114,6 +114,29 @@ module cty_flood_chk
   assign relay_remembered = relay_known_q && (flood_txins_req.root == relay_root_q)
       && (flood_txins_req.seq == relay_seq_q);
 
+  // Keep the checker's own copy of the last committed relay
+  logic                 relay_seen_q;
+  logic [NODE_ID_W-1:0] relay_seen_root_q;
+  logic [    SEQ_W-1:0] relay_seen_seq_q;
+  logic [    SEQ_W-1:0] relay_seen_gap;
+  logic                 relay_not_newer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relay_seen_q      <= 1'b0;
+      relay_seen_root_q <= '0;
+      relay_seen_seq_q  <= '0;
+    end else if (relay_take) begin
+      relay_seen_q      <= 1'b1;
+      relay_seen_root_q <= flood_txins_req.root;
+      relay_seen_seq_q  <= flood_txins_req.seq;
+    end
+  end
+
+  assign relay_seen_gap = flood_txins_req.seq - relay_seen_seq_q;
+  assign relay_not_newer = relay_seen_q && (flood_txins_req.root == relay_seen_root_q)
+      && (relay_seen_gap == '0 || relay_seen_gap[SEQ_W-1]);
+
   // Keep both sequence registers from the cycle before a role change
   logic             root_before_q;
   logic [SEQ_W-1:0] seq_before_q;
@@ -162,6 +185,11 @@ module cty_flood_chk
   a_one_relay_commit :
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     relay_take && relay_remembered |-> retry_due_q);
+
+  // A relay of the last committed root is newer, or the retry of that relay
+  a_relay_seq_newer :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    relay_take && relay_not_newer |-> retry_due_q && (relay_seen_gap == '0));
 
   // A new root continues after both sequence registers. Registers exactly half
   // the sequence space apart have no newer one, so that case is left out.
