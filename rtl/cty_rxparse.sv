@@ -137,11 +137,15 @@ module cty_rxparse
   end
 
   // Run the FCS and the header match
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) crc_q <= '0;
-    else if (phr_byte) crc_q <= '0;
-    else if (body_byte) crc_q <= crc_next;
-  end
+  cty_gated_reg #(
+      .WIDTH(CRC_W)
+  ) u_crc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (phr_byte || body_byte),
+      .d    (phr_byte ? '0 : crc_next),
+      .q    (crc_q)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) match_q <= 1'b0;
@@ -150,16 +154,26 @@ module cty_rxparse
   end
 
   // Shift the payload in, LSB first
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) payload_q <= '0;
-    else if (payload_byte) payload_q <= {radio_rxparse_data, payload_q[PAYLOAD_W-1:BYTE_W]};
-  end
+  cty_gated_reg #(
+      .WIDTH(PAYLOAD_W)
+  ) u_payload (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (payload_byte),
+      .d    ({radio_rxparse_data, payload_q[PAYLOAD_W-1:BYTE_W]}),
+      .q    (payload_q)
+  );
 
   // Shift the header in up to the source address
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) source_q <= '0;
-    else if (source_byte) source_q <= {radio_rxparse_data, source_q[NODE_ID_W-1:BYTE_W]};
-  end
+  cty_gated_reg #(
+      .WIDTH(NODE_ID_W)
+  ) u_source (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (source_byte),
+      .d    ({radio_rxparse_data, source_q[NODE_ID_W-1:BYTE_W]}),
+      .q    (source_q)
+  );
 
   // Register the verdict of a complete frame
   always_ff @(posedge clk or negedge rst_n) begin
