@@ -174,29 +174,37 @@ module cty_txins
   end
 
   // Latch the request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      header_last_q <= '0;
-      fields_q      <= '0;
-    end else if (request_take) begin
-      header_last_q <= TMPL_IDX_W'(regs_txins_template.len - 1'b1);
-      fields_q <= {
-        flood_txins_req.corr, flood_txins_req.hop, flood_txins_req.seq, flood_txins_req.root
-      };
-    end
-  end
+  cty_gated_reg #(
+      .WIDTH(TMPL_IDX_W + FIELDS_W)
+  ) u_request (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(request_take),
+      .d({
+        TMPL_IDX_W'(regs_txins_template.len - 1'b1),
+        flood_txins_req.corr,
+        flood_txins_req.hop,
+        flood_txins_req.seq,
+        flood_txins_req.root
+      }),
+      .q({header_last_q, fields_q})
+  );
 
   // Latch the TX time
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_q      <= '0;
-      time_have_q <= 1'b0;
-    end else begin
-      if (stamp_txins_event.time_valid) time_q <= stamp_txins_event.time_field;
+  cty_gated_reg #(
+      .WIDTH(AIR_TIME_W)
+  ) u_time (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (stamp_txins_event.time_valid),
+      .d    (stamp_txins_event.time_field),
+      .q    (time_q)
+  );
 
-      if (request_take) time_have_q <= 1'b0;
-      else if (stamp_txins_event.time_valid && sending) time_have_q <= 1'b1;
-    end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) time_have_q <= 1'b0;
+    else if (request_take) time_have_q <= 1'b0;
+    else if (stamp_txins_event.time_valid && sending) time_have_q <= 1'b1;
   end
 
   // Carry between bytes of a sum
@@ -208,11 +216,15 @@ module cty_txins
 
   // Run the FCS over the bytes as sent
   // The FCS bytes run through it as well, which shifts the high byte down.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) crc_q <= '0;
-    else if (request_take) crc_q <= '0;
-    else if (byte_take && (phase_q != TX_PHR)) crc_q <= crc_next;
-  end
+  cty_gated_reg #(
+      .WIDTH(CRC_W)
+  ) u_crc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (request_take || (byte_take && (phase_q != TX_PHR))),
+      .d    (request_take ? '0 : crc_next),
+      .q    (crc_q)
+  );
 
   assign txins_flood_req_ready = ready_q;
   assign txins_all_state.active = sending;
