@@ -156,3 +156,77 @@ attempt, and accepts cca_abort only while ``active`` up to and including the
 capture cycle. While TMPL_LEN is outside 3 to 16, cty_txins takes a request
 and ends it at once with the one-cycle ``rejected`` event, without raising
 valid, and cty_flood treats the frame as ended without a retry or a count.
+
+Flood timers
+~~~~~~~~~~~~
+
+cty_flood keeps its own 8-bit prescaler, reset with the block and never
+preset, so it runs in step with the low byte of the local counter until the
+host presets that counter. One 24-bit timer counts its unit boundaries and
+is compared with SYNC_PERIOD at the root and ROOT_TIMEOUT elsewhere. The
+parent-stale test compares bits 23:1 of the same timer with SYNC_PERIOD, so
+no second timer is needed. The relay backoff and the election stagger run on
+their own slot counter (15 bits) and tick counter (16 bits), loaded at the
+draw, and never wait for a prescaler boundary.
+
+A 6-bit counter runs the start-up after enable. The LFSR steps in every
+start-up cycle and the sync input is ignored while the counter is not zero,
+so no relay draw can meet a start-up step.
+
+Register groups and area
+------------------------
+
+Register groups that load under one enable are instances of cty_gated_reg.
+Counters that load in every cycle, and flops with their own enables, stay
+in plain always_ff.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - gated groups (bits)
+     - plain flops
+   * - cty_flood
+     - root ID (16), sequence (16), own root sequence (16), parent and its
+       hop (24), epoch (8), point id (8), last hop and correction (40),
+       timer (24), backoff slots (15), LFSR (16), last committed relay (32)
+     - role, enable, prescaler, start-up counter, backoff tick counter,
+       point register (loaded every cycle), send slot state, events
+   * - cty_rxparse
+     - CRC (16), payload shift register (136), source address (16)
+     - state, byte count, header index, tag, length and match flags,
+       verdict
+   * - cty_txins
+     - request fields with the header length (76), TX time (64), CRC (16)
+     - phase, byte count, carry, handshake and end events
+
+The magnitude and serial comparisons of cty_flood go through two small
+functions (below and newer) that form a ripple borrow. Written as
+relational operators they are mapped to carry lookahead, and the unit
+synthesized to 2,436 cells with the gating alone. The ripple chains are at
+most 24 stages long, and each unit alone keeps more than 3.5 ns of setup
+slack at the slow corner (syn/slack.sh on the netlist of make synth).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - guide
+     - before (cells, flops)
+     - after (cells, flops)
+   * - cty_flood
+     - 2,200
+     - 2,872, 317
+     - 2,105, 322
+   * - cty_rxparse
+     - 1,050
+     - 1,172, 191
+     - 757, 191
+   * - cty_txins
+     - 950
+     - 1,048, 168
+     - 828, 168
+
+The figures are from ``make synth DESIGNS="cty_flood cty_rxparse
+cty_txins"``, with each unit synthesized alone. All three units meet their
+guides.

@@ -574,7 +574,7 @@ The root requests a sync in the cycle in which it becomes root and then in
 every cycle in which its timer expires, with the next sequence, hop 0 and
 no backoff. Each request starts the timer, and expiry follows a unit
 boundary, so every request after the first comes exactly SYNC_PERIOD × 256
-ticks after the one before. A sync not yet sent when the next one is
+ticks after the one before (one tick while SYNC_PERIOD is 0). A sync not yet sent when the next one is
 requested is replaced by it.
 
 An accepted or adopted sync schedules a relay with the frame's hop + 1 and
