@@ -574,8 +574,8 @@ The root requests a sync in the cycle in which it becomes root and then in
 every cycle in which its timer expires, with the next sequence, hop 0 and
 no backoff. Each request starts the timer, and expiry follows a unit
 boundary, so every request after the first comes exactly SYNC_PERIOD × 256
-ticks after the one before (one tick while SYNC_PERIOD is 0). A sync not yet sent when the next one is
-requested is replaced by it.
+ticks after the one before (one tick while SYNC_PERIOD is 0). A sync not yet
+sent when the next one is requested is replaced by it.
 
 An accepted or adopted sync schedules a relay with the frame's hop + 1 and
 its correction, if hop + 1 is below HOP_LIMIT. A later parent switch does
@@ -601,10 +601,10 @@ Only a reset clears this memory, and epochs, role changes and enable do not
 touch it. A sync of the remembered root schedules no relay unless its
 sequence is newer than the remembered one in the serial sense above. Within
 one root a node therefore never relays a sequence twice, however late a
-copy of it arrives. A copy can only be relayed again if the node has
-since become unsynced (by a timeout, by clearing enable or by a reset) and
-has committed a relay of another root. To keep at most one relay per sequence in that case, you must ensure both
-of the following:
+copy of it arrives. A copy can only be relayed again if the node has since
+committed a relay of another root and become unsynced (by a timeout or by
+clearing enable), or if it has been reset. To keep at most one relay per
+sequence in these cases, you must ensure both of the following:
 
 * every copy of a sync frame that reaches a node ends within ROOT_TIMEOUT
   units after the end of the first copy of the same root and sequence that
@@ -613,8 +613,8 @@ of the following:
   is cleared and after a reset.
 
 A timeout to unsynced comes at least ROOT_TIMEOUT units after the node's
-last accepted sync, so the first condition covers it. Note that
-a root that restarts from reset begins again at sequence 1. A node that
+last accepted sync, so the first condition covers it. Note that a root
+that restarts from reset begins again at sequence 1. A node that
 relayed a newer sequence of that root still follows it and takes its
 points, but relays none of its syncs until their sequence is newer than the
 remembered one (at most 32,767 sync periods) or until it commits a relay of
@@ -632,8 +632,8 @@ x\ :sup:`13` + x\ :sup:`11` + 1. One step shifts it left and feeds bits 15,
 it by one step and uses the new state, masked to its low BACKOFF_EXP bits.
 There is at most one draw per cycle. Draws are taken for:
 
-* the election stagger, at the end of the start-up and when a follower
-  times out to unsynced, whether the node is root-eligible or not;
+* the election stagger, at the end of every start-up, whether the node is
+  root-eligible or not, and when a follower times out to unsynced;
 * a relay backoff, when the relay is scheduled at the accepted frame, even
   if the relay is dropped later;
 * a retry backoff, at the abort.
