@@ -11,6 +11,10 @@ NT_FRAC_BITS = 40
 APPLY_LATENCY = 4003
 POINTS_TO_PROMOTE = 8
 TABLE_DEPTH = 8
+UNIT_SHIFT = 8
+UNIT_TICKS = 1 << UNIT_SHIFT
+TIMER_MAX = (1 << 24) - 1
+START_UP_STEPS = 34
 
 
 class Role(IntEnum):
@@ -42,17 +46,48 @@ def local_diff(later, earlier):
 class Lfsr:
     """16-bit LFSR, x^16 + x^14 + x^13 + x^11 + 1, shifting left.
 
-    Every draw steps first and then uses the new state.
+    Loaded with the node ID in the cycle in which enable is set, it steps once
+    in each of the next 34 cycles, and the last of those steps is the first
+    stagger draw. Every later draw steps first and then uses the new state.
     """
 
     def __init__(self, node_id):
         self.state = node_id & 0xFFFF or 1
 
-    def draw(self, exp):
+    def step(self):
         state = self.state
         bit = ((state >> 15) ^ (state >> 13) ^ (state >> 12) ^ (state >> 10)) & 1
         self.state = ((state << 1) | bit) & 0xFFFF
+
+    def draw(self, exp):
+        self.step()
         return self.state & ((1 << exp) - 1)
+
+    def start_up(self, exp):
+        """Run the start-up and return the first stagger draw."""
+        for _ in range(START_UP_STEPS - 1):
+            self.step()
+        return self.draw(exp)
+
+
+def draw_sequence(node_id, exp, count):
+    """The first stagger and the draws after it, in slots, from enable on."""
+    lfsr = Lfsr(node_id)
+    return [lfsr.start_up(exp)] + [lfsr.draw(exp) for _ in range(count - 1)]
+
+
+def timer_expiry(start, units, origin=0):
+    """Cycle in which a flood timer started in cycle start expires after units boundaries.
+
+    origin is a local time at which the prescaler reads zero; a cycle whose
+    prescaler reads 255 is a unit boundary, and expiry is the cycle after
+    the last counted boundary.
+    """
+    if units == 0:
+        return start + 1
+    prescaler = (start + 1 - origin) % UNIT_TICKS
+    first = start + 1 + (UNIT_TICKS - 1 - prescaler)
+    return first + UNIT_TICKS * (units - 1) + 1
 
 
 def frame_ticks(template_length, tx_latency=0):
@@ -80,13 +115,34 @@ class FloodConfig:
         """Largest backoff or stagger in ticks."""
         return ((1 << self.backoff_exp) - 1) * self.unit()
 
-    def stale_after(self):
-        return 2 * self.sync_period
+    def sync_units(self):
+        return self.sync_period >> UNIT_SHIFT
 
-    def timeout_rule_holds(self, frame_duration):
-        """ROOT_TIMEOUT must exceed HOP_LIMIT x (MAX_RETRIES + 1) x (backoff window + frame)."""
+    def timeout_units(self):
+        return self.root_timeout >> UNIT_SHIFT
+
+    def timers_whole(self):
+        """Both timers are whole units, as the registers hold them."""
+        return not (self.sync_period | self.root_timeout) & (UNIT_TICKS - 1)
+
+    def stale_units(self):
+        """Unit boundaries after which the parent is stale, None while it never is."""
+        units = 2 * self.sync_units()
+        return units if units <= TIMER_MAX else None
+
+    def stale_after(self):
+        """Longest time in ticks from an accepted sync until the parent is stale."""
+        return 2 * self.sync_period + UNIT_TICKS
+
+    def copy_spread(self, frame_duration, stages=2):
+        """Latest end of a copy after the first copy, for copies at most stages relays apart."""
         window = (1 << self.backoff_exp) * self.unit()
-        return self.root_timeout > self.hop_limit * (self.max_retries + 1) * (window + frame_duration)
+        stage = APPLY_LATENCY + 3 + (self.max_retries + 1) * (window + frame_duration)
+        return stages * stage
+
+    def copy_rule_holds(self, frame_duration, stages=2):
+        """Every copy of a sync ends within ROOT_TIMEOUT units of the first copy."""
+        return self.copy_spread(frame_duration, stages) < self.root_timeout - UNIT_TICKS
 
 
 @dataclass
@@ -200,10 +256,15 @@ def compare_fires(nt_frac40, compare_ticks):
 
 
 class FloodNode:
-    """One node's roles, acceptance, epochs, relays and timers in local ticks."""
+    """One node's roles, acceptance, epochs, relays and timers in local ticks.
 
-    def __init__(self, config):
+    Times are cycles named by the local counter. prescaler_origin is a local
+    time at which the prescaler reads zero, which is 0 until the first preset.
+    """
+
+    def __init__(self, config, prescaler_origin=0):
         self.cfg = config
+        self.origin = prescaler_origin
         self.timebase = TimebaseModel(config.phase_alarm)
         self.counters = Counters()
         self.irq = self.timebase.irq
@@ -215,7 +276,8 @@ class FloodNode:
         self.parent_hop = None
         self.epoch = 0
         self.last_accept = None
-        self.unsynced_since = None
+        self.timer_start = None
+        self.start_up_end = None
         self.stagger = 0
         self.points_from_root = 0
         self.table_points = 0
@@ -233,6 +295,7 @@ class FloodNode:
         self.decisions = []
         self.sent = []
         self.backoffs = []
+        self.sync_requests = []
 
     # Derived state
     @property
@@ -243,10 +306,16 @@ class FloodNode:
             return self.parent_hop + 1
         return 0
 
+    def expiry(self, start, units):
+        return timer_expiry(start, units, self.origin)
+
     def parent_stale(self, now):
-        if self.last_accept is None:
+        if self.timer_start is None:
             return True
-        return local_diff(now, self.last_accept) >= self.cfg.stale_after()
+        units = self.cfg.stale_units()
+        if units is None:
+            return False
+        return local_diff(now, self.expiry(self.timer_start, units)) >= 0
 
     # Role changes
     def _set_role(self, now, role, reason):
@@ -266,11 +335,16 @@ class FloodNode:
         self.irq.add("ROOT_CHANGE")
 
     def enable(self, now):
+        """Enable set in cycle now; the start-up runs to now + 34."""
         self.enabled = True
         self.lfsr = Lfsr(self.cfg.node_id)
         self.role = Role.UNSYNCED
-        self.unsynced_since = now
-        self._draw_stagger()
+        self.start_up_end = now + START_UP_STEPS
+        self.stagger = self.lfsr.start_up(self.cfg.backoff_exp) * self.cfg.unit()
+        self.timer_start = self.start_up_end
+
+    def in_start_up(self, now):
+        return self.start_up_end is not None and local_diff(now, self.start_up_end) <= 0
 
     def disable(self, now):
         self.enabled = False
@@ -283,17 +357,14 @@ class FloodNode:
     def _draw(self):
         return self.lfsr.draw(self.cfg.backoff_exp) * self.cfg.unit()
 
-    def _draw_stagger(self):
-        self.stagger = self._draw()
-
     def _become_unsynced(self, now, reason):
         self._set_role(now, Role.UNSYNCED, reason)
         self._new_epoch()
         self.seq = None
         self.parent = None
         self.next_sync_at = None
-        self.unsynced_since = now
-        self._draw_stagger()
+        self.timer_start = now
+        self.stagger = self._draw()
 
     def _become_root(self, now, reason):
         self._set_role(now, Role.ROOT, reason)
@@ -307,26 +378,36 @@ class FloodNode:
             base = self.root_seq
         self.root_seq = (base + 1) % SEQ_MOD
         self.seq = self.root_seq
+        self.timer_start = now
         self.next_sync_at = now
+        self.sync_requests.append((now, self.root_seq))
         self.relay = None
 
     def root_sync(self, now):
-        """Sequence of the next periodic root sync; the first one is taken by _become_root."""
+        """The periodic sync requested at now, which starts the timer again."""
         self.root_seq = (self.root_seq + 1) % SEQ_MOD
         self.seq = self.root_seq
-        self.next_sync_at = now + self.cfg.sync_period
+        self.timer_start = now
+        self.next_sync_at = now
+        self.sync_requests.append((now, self.root_seq))
         return self.root_seq
 
     # Timers
     def deadline(self):
-        """Local time of the next timer-driven role change, or None."""
-        if not self.enabled:
+        """Cycle of the next timer-driven role change, or None."""
+        if not self.enabled or self.timer_start is None:
             return None
         if self.role == Role.FOLLOWER:
-            return self.last_accept + self.cfg.root_timeout
+            return self.expiry(self.timer_start, self.cfg.timeout_units())
         if self.role == Role.UNSYNCED and self.cfg.root_eligible:
-            return self.unsynced_since + self.cfg.root_timeout + self.stagger
+            return self.expiry(self.timer_start, self.cfg.timeout_units()) + self.stagger
         return None
+
+    def next_root_sync(self):
+        """Cycle of the next periodic sync request of a root, or None."""
+        if not self.enabled or self.role != Role.ROOT:
+            return None
+        return self.expiry(self.timer_start, self.cfg.sync_units())
 
     def advance(self, now, error_ticks=0):
         """Run the pending fit and the timers up to local time now."""
@@ -334,8 +415,10 @@ class FloodNode:
         if fit is not None and local_diff(now, fit["apply_at"]) >= 0:
             self.fit = None
             self.fit_applied(fit["apply_at"], error_ticks, fit["points"], fit["point"])
-        due = self.deadline()
-        if due is not None and local_diff(now, due) >= 0:
+        while True:
+            due = self.deadline()
+            if due is None or local_diff(now, due) < 0:
+                break
             if self.role == Role.FOLLOWER:
                 if self.cfg.root_eligible:
                     self._become_root(due, "timeout")
@@ -343,6 +426,11 @@ class FloodNode:
                     self._become_unsynced(due, "timeout")
             else:
                 self._become_root(due, "election")
+        while True:
+            due = self.next_root_sync()
+            if due is None or local_diff(now, due) < 0:
+                break
+            self.root_sync(due)
         self._check_promotion(now)
 
     def _check_promotion(self, now):
@@ -372,7 +460,7 @@ class FloodNode:
 
     def receive(self, now, frame, last_byte=None):
         """Decide one good sync frame; now is the local time of the decision."""
-        if not self.enabled:
+        if not self.enabled or self.in_start_up(now):
             return None
         self.advance(now)
         row = self.classify(now, frame)
@@ -401,6 +489,7 @@ class FloodNode:
             self.seq = frame.seq
             self.accepted_seq = frame.seq
             self.last_accept = now
+            self.timer_start = now
             self.counters.sync_accept += 1
             self.irq.add("SYNC_ACCEPT")
             self.points_from_root += 1
@@ -412,8 +501,7 @@ class FloodNode:
             if self.relay and not self.relay.committed:
                 self.relay = None
             self.queued_relay = None
-            if (frame.hop + 1 < self.cfg.hop_limit
-                    and (frame.root, frame.seq) != self.last_committed):
+            if frame.hop + 1 < self.cfg.hop_limit and self.relay_allowed(frame):
                 decision.relay_hop = frame.hop + 1
                 relay = Relay(frame.root, frame.seq, frame.hop + 1,
                               (frame.corr + (self.cfg.hop_comp << 10)) % (1 << 32),
@@ -428,6 +516,13 @@ class FloodNode:
                     self.relay = relay
         self.decisions.append((now, frame, decision))
         return decision
+
+    def relay_allowed(self, frame):
+        """A sync of the remembered root is relayed only with a newer sequence."""
+        if self.last_committed is None:
+            return True
+        root, seq = self.last_committed
+        return frame.root != root or seq_newer(frame.seq, seq)
 
     # Fit outcomes
     def fit_applied(self, now, error_ticks, points, point_id=None):
@@ -453,8 +548,9 @@ class FloodNode:
         self._check_promotion(now)
 
     def commit(self, frame):
-        """The node's radio took the first byte of a relay."""
-        self.last_committed = (frame.root, frame.seq)
+        """The node offered the first byte of a frame; only a relay is remembered."""
+        if not getattr(frame, "is_root_sync", False):
+            self.last_committed = (frame.root, frame.seq)
         if self.relay:
             self.relay.committed = True
 
