@@ -11,7 +11,7 @@ if str(ROOT) not in sys.path:
 
 import cocotb  # noqa: E402
 
-from dv.model.flood import APPLY_LATENCY, NT_FRAC_BITS, Lfsr, compare_fires  # noqa: E402
+from dv.model.flood import APPLY_LATENCY, NT_FRAC_BITS, UNIT_TICKS, compare_fires, draw_sequence  # noqa: E402
 from dv.model.frames import SyncFields, Template, air_bytes, with_fcs  # noqa: E402
 from dv.model.regmap import IRQ, REGISTERS, field, irq_mask  # noqa: E402
 from dv.model.timing import AIR_MASK, LOCAL_MASK, rx_stamp, tx_stamp  # noqa: E402
@@ -23,7 +23,7 @@ ROOT_ID = 0x0005
 SENDER_ADDRESS = 0x0105
 RX_LATENCY = 130
 TX_LATENCY = 200
-LONG_TIMER = 50_000_000
+LONG_TIMER = 195_313 * UNIT_TICKS
 HOP_LIMIT = 8
 NO_RELAY_HOP = HOP_LIMIT - 1
 ALL_IRQ = (1 << len(IRQ)) - 1
@@ -133,9 +133,8 @@ def signed32(value):
 
 
 def draws(node_id, exponent, count):
-    """Backoff draws of a node's LFSR from its seed."""
-    lfsr = Lfsr(node_id)
-    return [lfsr.draw(exponent) for _ in range(count)]
+    """The first stagger and the backoff draws after it, from enable on."""
+    return draw_sequence(node_id, exponent, count)
 
 
 def ticks16(value):
@@ -484,8 +483,8 @@ async def test_abort_meets_start(dut):
     """cca_abort in the tx_start cycle wins: no stamp, no radio error, and the retry is stamped."""
     env, node, probe = await start_env(dut, 207, ppm=80.0)
     await node.configure(node_id=NODE_ID, template=TEMPLATE, tx_latency=TX_LATENCY,
-                         rx_latency=RX_LATENCY, sync_period=8000, root_timeout=1500,
-                         backoff=(8, 2, 3))
+                         rx_latency=RX_LATENCY, sync_period=32 * UNIT_TICKS,
+                         root_timeout=6 * UNIT_TICKS, backoff=(8, 2, 3))
     node.radio.plan(AttemptPlan(abort="with_start"))
     await node.enable(root_eligible=True)
     frame = await env.air.wait_frame(tx=0, timeout_cycles=20_000)
@@ -647,7 +646,7 @@ async def test_every_interrupt(dut):
 
     # Abort root syncs past MAX_RETRIES
     await node.disable()
-    await node.configure(root_timeout=1500, sync_period=20_000, backoff=(8, 2, 1))
+    await node.configure(root_timeout=6 * UNIT_TICKS, sync_period=80 * UNIT_TICKS, backoff=(8, 2, 1))
     for _ in range(2):
         node.radio.plan(AttemptPlan(abort="first_byte"))
     await node.enable(root_eligible=True)

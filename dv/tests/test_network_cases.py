@@ -16,15 +16,17 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db  # noqa: E402
 from dv.model.flood import (  # noqa: E402
     APPLY_LATENCY,
     POINTS_TO_PROMOTE,
+    START_UP_STEPS,
+    UNIT_TICKS,
     FloodConfig,
     FloodNode,
-    Lfsr,
     NetworkModel,
     Role,
     Row,
     SyncFrame,
     TimebaseModel,
     compare_fires,
+    draw_sequence,
     frame_ticks,
     local_diff,
 )
@@ -33,9 +35,9 @@ from dv.model.regmap import REGISTERS, irq_mask  # noqa: E402
 from dv.model.timing import AIR_MASK, LOCAL_MASK  # noqa: E402
 from dv.tb.env import AttemptPlan, PhaseAlarmHost, TsuEnv, interpolate_nt  # noqa: E402
 
-# Simulation settings
-SYNC_PERIOD = 5_000
-ROOT_TIMEOUT = 12_000
+# Simulation settings, timers in whole 256-tick units
+SYNC_PERIOD = 20 * UNIT_TICKS
+ROOT_TIMEOUT = 47 * UNIT_TICKS
 BACKOFF_UNIT = 32
 BACKOFF_EXP = 3
 MAX_RETRIES = 2
@@ -58,6 +60,7 @@ SAMPLE_SPACING = 100
 
 BACKOFF_WINDOW = ((1 << BACKOFF_EXP) - 1) * BACKOFF_UNIT
 TIMEBASE_IRQ_DELAY = 2
+RELEASE_TO_VALID = 3
 TIMEOUT = {"timeout_time": 200, "timeout_unit": "ms"}
 
 
@@ -166,8 +169,9 @@ def flood_config(node_id, eligible=False, **overrides):
                   max_retries=MAX_RETRIES, hop_limit=HOP_LIMIT, hop_comp=HOP_COMP)
     values.update(overrides)
     cfg = FloodConfig(**values)
-    assert cfg.timeout_rule_holds(frame_ticks(template_for(node_id).length, TX_LATENCY)), (
-        "ROOT_TIMEOUT too short for the flood timing rule")
+    assert cfg.timers_whole(), "SYNC_PERIOD and ROOT_TIMEOUT must be whole units"
+    assert cfg.copy_rule_holds(frame_ticks(template_for(node_id).length, TX_LATENCY)), (
+        "ROOT_TIMEOUT too short for the late copies of the test topologies")
     return cfg
 
 
@@ -225,6 +229,21 @@ async def configure_all(env, configs, **kwargs):
     tasks = [cocotb.start_soon(configure(node, cfg, **kwargs))
              for node, cfg in zip(env.nodes, configs)]
     await gather(*tasks)
+
+
+async def enable_at(node, cfg, lead=4):
+    """Set CTRL.ENABLE with an access phase at a known edge; returns the edge that ends cycle E.
+
+    E is the first cycle in which the register holds the enable.
+    """
+    value = 1 | (int(cfg.root_eligible) << 1)
+    async with node.lock:
+        await node.wait_edge(node.last_edge() + lead)
+        access = node.last_edge() + 2
+        node.model.write("CTRL", value)
+        _, error = await node.apb_direct(REGISTERS["CTRL"].offset, write=True, data=value)
+    assert not error, "PSLVERR on CTRL"
+    return access + 1
 
 
 async def enable_all(env, configs, indices=None):
@@ -364,7 +383,8 @@ async def replay_counters(env, configs, log, enabled=None):
                     arrivals.append((last, fields))
         arrivals.sort(key=lambda item: item[0])
         model = FloodNode(configs[i])
-        model.enable(mapping.local(arrivals[0][0]) - 1 if arrivals else 0)
+        first = mapping.local(arrivals[0][0]) if arrivals else 0
+        model.enable(first - START_UP_STEPS - 8)
         for last, fields in arrivals:
             local = mapping.local(last)
             decision = model.receive(local + 3, frame_model(fields), last_byte=local)
@@ -697,15 +717,6 @@ class TxFollower:
                 first = self.local(attempt.first_edge)
                 model.advance(first)
                 relay = model.relay
-
-                # Let a timeout that the model places a few ticks late make the node root, because
-                # the specification leaves open in which cycle of a frame the timeout restarts
-                due = model.deadline()
-                if relay is None and due is not None and 0 < local_diff(due, first) <= 8:
-                    node.log.info("node %d: model timeout moved %d ticks earlier", node.index,
-                                  local_diff(due, first))
-                    model.advance(due)
-                    model.next_sync_at = first
                 if relay is None and model.role == Role.ROOT:
                     relay = model.start_root_sync(model.next_sync_at, model.seq)
                     relay.attempts = -1
@@ -897,14 +908,14 @@ async def test_two_parents(dut):
 async def test_acceptance_table(dut):
     """Election of a lone eligible node, then every row of the acceptance table."""
     env = await start_env(dut, 35, [-140.0], watchdog_cycles=400_000)
+    findings = Findings(dut._log)
     cfg = flood_config(0x0043, eligible=True)
     node = env.nodes[0]
     await configure(node, cfg)
     mapping = await local_map(node)
 
-    # Enable and check the election instant against the model's stagger
-    await node.enable(root_eligible=True)
-    enabled = node.last_edge() + 1
+    # Enable and check the election instant against the model's timer and stagger
+    enabled = await enable_at(node, cfg)
     target = DirectedNode(env, 0, cfg, mapping)
     target.model.enable(mapping.local(enabled))
     election = mapping.edge(target.model.deadline())
@@ -920,6 +931,18 @@ async def test_acceptance_table(dut):
         else node.radio.frames[0]
     fields = decode(first, template_for(cfg.node_id))
     assert (fields.root, fields.seq, fields.hop) == (cfg.node_id, 1, 0), f"first sync {fields}"
+    findings.expect(first.attempt.first_edge == election + RELEASE_TO_VALID,
+                    f"first sync offered at edge {first.attempt.first_edge}, model election at "
+                    f"{election}, expected {RELEASE_TO_VALID} cycles later")
+
+    # Check that the next syncs follow exactly one sync period apart
+    second = await env.air.wait_frame(tx=0, timeout_cycles=2 * SYNC_PERIOD)
+    target.model.advance(target.now_local())
+    requests = [mapping.edge(at) for at, _ in target.model.sync_requests]
+    dut._log.info("sync requests of the model at edges %s, second sync offered at %d", requests,
+                  second.attempt.first_edge)
+    findings.expect(len(requests) >= 2 and second.attempt.first_edge == requests[1] + RELEASE_TO_VALID,
+                    f"second sync offered at edge {second.attempt.first_edge}, model requests {requests}")
 
     # Frames a root drops and counts
     for root_id in (cfg.node_id, 0x0090):
@@ -946,16 +969,25 @@ async def test_acceptance_table(dut):
     await target.check_status("older, same and hop-limit frames")
     await target.check_counters("older, same and hop-limit frames")
 
-    # A worse sender is dropped while the parent is fresh and accepted once it is stale
+    # A worse sender is dropped while the parent is fresh, also just before the model's stale
+    # instant, and accepted just after it
     far.seq = lower.seq
     _, _, decision = await target.deliver(far, hop=2)
     assert decision.row == Row.OTHER_SENDER
-    await node.cycles(cfg.stale_after() + 200)
+    stale = mapping.edge(target.model.expiry(target.model.timer_start, cfg.stale_units()))
+    frame_edges = 1 + frame_ticks(template_for(far.address).length) + 12
+    await node.wait_edge(stale - 120 - frame_edges)
+    _, last, decision = await target.deliver(far, hop=2)
+    dut._log.info("worse sender decided %d cycles before the stale instant", stale - last - 3)
+    assert decision.row == Row.OTHER_SENDER, f"model row {decision.row}"
+    await target.check_status("worse sender before the stale instant")
+    await node.wait_edge(stale + 60)
     _, _, decision = await target.deliver(far, hop=2)
     assert decision.row == Row.ACCEPT, f"model row {decision.row}"
     await target.check_status("stale parent replaced")
     await target.check_counters("end")
     report_coverage(dut)
+    findings.done()
 
 
 @cocotb.test(**TIMEOUT)
@@ -1719,8 +1751,8 @@ async def test_faults_in_network(dut):
     report_coverage(dut)
 
 
-# Siblings whose LFSR draws 2 to 9 all differ by at least two backoff units
-SIBLING_IDS = (0x0111, 0x0711)
+# Siblings whose first eight relay draws all differ by at least two backoff units
+SIBLING_IDS = (0x0111, 0x0911)
 
 
 @cocotb.test(**TIMEOUT)
@@ -1733,10 +1765,10 @@ async def test_sibling_relays_apart(dut):
     configs += [flood_config(0x0023)]
     for a, b in ((0, 1), (0, 2), (1, 2), (1, 3), (2, 3)):
         env.air.connect(a, b)
-    for k in range(2, 10):
-        units = [Lfsr(node_id) for node_id in SIBLING_IDS]
-        draws = [[unit.draw(BACKOFF_EXP) for _ in range(k)][-1] for unit in units]
-        assert abs(draws[0] - draws[1]) >= 2, f"draw {k} of the siblings: {draws}"
+    sequences = [draw_sequence(node_id, BACKOFF_EXP, 9) for node_id in SIBLING_IDS]
+    for k in range(1, 9):
+        draws = [sequence[k] for sequence in sequences]
+        assert abs(draws[0] - draws[1]) >= 2, f"relay draw {k} of the siblings: {draws}"
     await configure_all(env, configs)
 
     # Enable the root first, then the siblings and their shared neighbour
@@ -1868,5 +1900,229 @@ async def test_newer_sequence_during_relay(dut):
     findings.expect(follower.offsets[-1][2] > min(delays),
                     "relay queued behind a committed frame left at its own release")
     await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_late_copy_after_timeout(dut):
+    """A late copy of a relayed sequence, adopted after a timeout to unsynced, is never relayed."""
+    env, cfg, node, mapping = await directed_setup(dut, 171, ppm=-51.0, irq_names=())
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    follower = TxFollower(target)
+    root = VirtualRoot(env, 0x0011, address=0x0111)
+    template = template_for(cfg.node_id)
+
+    # Lock, then relay sequences 2 and 3
+    for _ in range(3):
+        await target.deliver(root)
+        await node.cycles(SYNC_PERIOD)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    assert sent == [2, 3], f"relayed sequences {sent}"
+    assert target.model.last_committed == (root.root_id, 3), target.model.last_committed
+
+    # Time out to unsynced at the model's instant
+    timeout = mapping.edge(target.model.deadline())
+    await node.wait_edge(timeout - 40)
+    current = await status(node)
+    assert current.role == Role.FOLLOWER, f"timed out before the model's instant: {current}"
+    await node.wait_edge(timeout + 40)
+    current = await target.check_status("after the root timeout")
+    assert current.role == Role.UNSYNCED, f"{current}"
+
+    # A late copy of sequence 2 is adopted without a relay, and so is a copy of sequence 3
+    _, _, decision = await target.deliver(root, seq=2)
+    assert decision.row == Row.ADOPT and decision.relay_hop is None, f"model {decision}"
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    await target.check_status("late copy of sequence 2 adopted")
+    _, _, decision = await target.deliver(root, seq=3)
+    assert decision.row == Row.ACCEPT and decision.relay_hop is None, f"model {decision}"
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    current = await target.check_status("copy of sequence 3 accepted")
+    assert current.locked and current.in_sync, f"{current}"
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    assert sent == [2, 3], f"relayed sequences {sent} after the late copies"
+
+    # The next sequence is newer than the remembered one and is relayed once
+    root.seq = 3
+    _, _, decision = await target.deliver(root)
+    assert decision.relay_hop == 1, f"model {decision}"
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences: %s", sent)
+    assert sent == [2, 3, 4], f"relayed sequences {sent}"
+    follower.stop()
+    follower.check(findings, kinds=("relay",))
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+def frame_air_ticks(cfg):
+    """Cycles from a sync request to the receiver's decision on its frame, with margin."""
+    return RELEASE_TO_VALID + 1 + TX_LATENCY // 64 + RX_LATENCY // 64 + 2 \
+        + frame_ticks(template_for(cfg.node_id).length) + 3 + 8
+
+
+@cocotb.test(**TIMEOUT)
+async def test_cold_start_shared_low_bits(dut):
+    """Node IDs that share their low byte draw different staggers, so exactly one elects itself."""
+    ids = [0x0101, 0x0201, 0x0301]
+    ppm = [-88.0, 12.0, 131.0]
+    env = await start_env(dut, 13, ppm, watchdog_cycles=ROOT_TIMEOUT + 20 * SYNC_PERIOD)
+    findings = Findings(dut._log)
+    configs = [flood_config(node_id, eligible=True) for node_id in ids]
+    mesh(env, len(ids))
+    await configure_all(env, configs)
+    maps = [await local_map(node) for node in env.nodes]
+
+    # Check that the model gives the three nodes different staggers
+    staggers = [draw_sequence(node_id, BACKOFF_EXP, 1)[0] for node_id in ids]
+    dut._log.info("ids %s share bits 7:0, model staggers %s slots", [hex(i) for i in ids], staggers)
+    assert len(set(staggers)) == len(ids), f"equal staggers {staggers}"
+
+    # Enable the three nodes together and place each election with the model
+    watch = RoleWatch(env)
+    tasks = [cocotb.start_soon(enable_at(node, cfg)) for node, cfg in zip(env.nodes, configs)]
+    enabled = [await task for task in tasks]
+    models = [FloodNode(cfg) for cfg in configs]
+    for model, mapping, edge in zip(models, maps, enabled):
+        model.enable(mapping.local(edge))
+    elections = [mapping.edge(model.deadline()) for model, mapping in zip(models, maps)]
+    times = [node.edge_time(edge) for node, edge in zip(env.nodes, elections)]
+    first = min(range(len(ids)), key=lambda i: times[i])
+    tick = env.nodes[first].tick_fs
+    gaps = sorted((times[i] - times[first]) / tick for i in range(len(ids)) if i != first)
+    dut._log.info("enable edges %s, model elections at edges %s, node %d first, others %s ticks later",
+                  enabled, elections, first, [f"{gap:.1f}" for gap in gaps])
+    assert gaps[0] > frame_air_ticks(configs[first]), (
+        "the model's elections are too close for the first sync to arrive before the next")
+    assert first == min(range(len(ids)), key=lambda i: ids[i]), "premise: lowest ID elects first"
+
+    # Check the first sync on air against the model's election
+    frame = await env.air.wait_frame(timeout_cycles=ROOT_TIMEOUT + 2 * BACKOFF_WINDOW + 2000)
+    fields = decode(frame, template_for(configs[frame.tx].node_id))
+    dut._log.info("first sync from node %d offered at edge %d: %s", frame.tx,
+                  frame.attempt.first_edge, fields)
+    assert frame.tx == first and (fields.root, fields.seq, fields.hop) == (ids[first], 1, 0), (
+        f"first sync from node {frame.tx}: {fields}")
+    findings.expect(frame.attempt.first_edge == elections[first] + RELEASE_TO_VALID,
+                    f"first sync offered at edge {frame.attempt.first_edge}, model election at "
+                    f"{elections[first]}")
+
+    # Run on and check one root, followers at hop 1 and a single sync source
+    await wait_ticks(env, 4 * SYNC_PERIOD)
+    watch.stop()
+    states = [await status(node) for node in env.nodes]
+    for i, state in enumerate(states):
+        dut._log.info("node %d (id %#x): %s", i, ids[i], state)
+        if i == first:
+            assert state.role == Role.ROOT, f"node {i}: {state}"
+        else:
+            assert (state.role, state.root, state.hop) == (Role.FOLLOWER, ids[first], 1), (
+                f"node {i}: {state}")
+            assert state.locked and state.in_sync, f"node {i} not in sync: {state}"
+    roots = {index for index, _, _, new in watch.transitions if new == Role.ROOT}
+    assert roots <= {first}, f"nodes {roots} became root, only node {first} may"
+    senders = {frame.tx for frame, fields in sync_frames(env, configs) if fields.hop == 0}
+    assert senders == {first}, f"hop-0 senders {senders}"
+    assert not env.collisions.dropped, f"collided syncs {env.collisions.dropped}"
+    check_one_relay_per_sequence(env, configs)
+    report_coverage(dut)
+    findings.done()
+
+
+# Siblings whose relay draws at BACKOFF_EXP 3 take every pair of different values within 46 draws
+PAIR_IDS = (0x7239, 0xAF1B)
+PAIR_EXP = 3
+
+
+def sequences_to_cover(ids, exp):
+    """Sequences from the first that both siblings must relay for every pair of different draws.
+
+    Sequence s takes relay draw s, and the relay of sequence 1 is dropped at its unlocked fit.
+    """
+    wanted = {(a, b) for a in range(1 << exp) for b in range(a + 1, 1 << exp)}
+    draws = [draw_sequence(node_id, exp, 200) for node_id in ids]
+    seen = set()
+    for seq in range(2, 200):
+        seen.add(tuple(sorted((draws[0][seq], draws[1][seq]))))
+        if wanted <= seen:
+            return seq
+    raise AssertionError("the siblings' draws never cover every pair")
+
+
+def send_to_all(env, sender, receivers, lead=12):
+    """Inject one sync frame at several receivers with one SFD instant; returns fields and last edges."""
+    sender.seq = (sender.seq + 1) & 0xFFFF
+    sfd_fs = max(env.nodes[i].edge_time(env.nodes[i].last_edge() + lead) for i in receivers)
+    fields = SyncFields(root=sender.root_id, seq=sender.seq, hop=0,
+                        time=round(sender.time_at(sfd_fs) * (1 << 16)) & AIR_MASK, corr=0,
+                        src=sender.address)
+    data = air_bytes(sender.psdu(fields))
+    return fields, {i: env.air.inject(env.nodes[i], data, sfd_fs)[2] for i in receivers}
+
+
+@cocotb.test(**TIMEOUT)
+async def test_sibling_draw_pairs(dut):
+    """Sibling relays with different backoff draws never leave in one cycle, for every pair of draws."""
+    count = sequences_to_cover(PAIR_IDS, PAIR_EXP)
+    round_cycles = APPLY_LATENCY + ((1 << PAIR_EXP) - 1) * BACKOFF_UNIT + 300
+    env = await start_env(dut, 181, [47.0, -133.0],
+                          watchdog_cycles=(count + 4) * round_cycles + 20_000)
+    findings = Findings(dut._log)
+    configs = [flood_config(node_id, backoff_exp=PAIR_EXP) for node_id in PAIR_IDS]
+    await configure_all(env, configs)
+    await enable_all(env, configs)
+    await wait_ticks(env, 100)
+    targets = [DirectedNode(env, i, cfg, await local_map(env.nodes[i])) for i, cfg in enumerate(configs)]
+    followers = [TxFollower(target) for target in targets]
+    root = VirtualRoot(env, 0x0005, address=0x0105)
+    dut._log.info("%d sequences give the siblings every pair of draws at BACKOFF_EXP %d",
+                  count, PAIR_EXP)
+
+    # Feed one sync to both siblings per round, after the relays of the one before
+    draws = {}
+    for _ in range(count):
+        fields, lasts = send_to_all(env, root, [0, 1])
+        for target in targets:
+            await target.node.wait_edge(lasts[target.index] + 4)
+            local = target.map.local(lasts[target.index])
+            decision = target.model.receive(local + 3, frame_model(fields), last_byte=local)
+            cover_row(decision.row)
+        draws[fields.seq] = tuple(target.pending_backoff() // BACKOFF_UNIT for target in targets)
+        await wait_ticks(env, round_cycles)
+    for follower in followers:
+        follower.stop()
+
+    # Check every release against the model, then the distance of every pair with different draws
+    offsets = {offset for follower in followers for kind, _, offset in follower.offsets}
+    kinds = {kind for follower in followers for kind, _, _ in follower.offsets}
+    dut._log.info("BACKOFF_RELEASE release to first valid %s ticks, kinds %s", sorted(offsets), kinds)
+    findings.expect(kinds == {"relay"} and offsets == {RELEASE_TO_VALID},
+                    f"release to first valid {sorted(offsets)}, kinds {kinds}, expected "
+                    f"{RELEASE_TO_VALID} for relays only")
+    offered = [{decode(frame, template_for(cfg.node_id)).seq: frame for frame in node.radio.frames}
+               for node, cfg in zip(env.nodes, configs)]
+    covered = set()
+    for seq, pair in sorted(draws.items()):
+        if seq not in offered[0] or seq not in offered[1]:
+            assert seq == 1, f"seq {seq}: relays from {[seq in sent for sent in offered]} of the siblings"
+            continue
+        frames = [offered[i][seq] for i in (0, 1)]
+        times = [env.nodes[i].edge_time(frames[i].attempt.first_edge) for i in (0, 1)]
+        gap = Fraction(times[1] - times[0], env.nodes[0].tick_fs)
+        dut._log.info("seq %d: draws %s, node 1 offered %.2f ticks after node 0", seq, pair, float(gap))
+        if pair[0] == pair[1]:
+            continue
+        covered.add(tuple(sorted(pair)))
+        wanted = (pair[1] - pair[0]) * BACKOFF_UNIT
+        assert abs(gap) >= 1, f"seq {seq}: draws {pair} left in one cycle"
+        assert abs(gap - wanted) <= 2, f"seq {seq}: draws {pair} {float(gap):.2f} ticks apart, model {wanted}"
+    missing = {(a, b) for a in range(1 << PAIR_EXP) for b in range(a + 1, 1 << PAIR_EXP)} - covered
+    assert not missing, f"draw pairs never relayed by both siblings: {sorted(missing)}"
+    for target in targets:
+        await target.check_counters(f"node {target.index}")
     report_coverage(dut)
     findings.done()
