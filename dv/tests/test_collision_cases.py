@@ -82,11 +82,17 @@ async def configure_follower(node, enable=True, node_id=NODE_ID, **registers):
 
 async def access_at(node, edge, name, write=False, data=0):
     """One APB access whose access phase ends at `edge`; returns the read data."""
-    async with node.lock:
+    if node.events is not None:
+        await node.events.pause()
+    try:
+        assert not node.lock.locked(), "APB master busy"
         await node.wait_edge(edge - 2)
         if write:
             node.model.write(name, data)
         value, error = await node.apb_direct(REGISTERS[name].offset, write=write, data=data)
+    finally:
+        if node.events is not None:
+            node.events.resume()
     assert not error, f"PSLVERR on {name}"
     return value
 
@@ -482,6 +488,7 @@ async def test_fit_meets_apply(dut):
 async def test_abort_meets_start(dut):
     """cca_abort in the tx_start cycle wins: no stamp, no radio error, and the retry is stamped."""
     env, node, probe = await start_env(dut, 207, ppm=80.0)
+    node.count_events()
     await node.configure(node_id=NODE_ID, template=TEMPLATE, tx_latency=TX_LATENCY,
                          rx_latency=RX_LATENCY, sync_period=32 * UNIT_TICKS,
                          root_timeout=6 * UNIT_TICKS, backoff=(8, 2, 3))
@@ -494,9 +501,9 @@ async def test_abort_meets_start(dut):
     dut._log.info("abort with tx_start at edge %d, retry started at edge %d", aborted.abort_edge, sent.start_edge)
     assert frame.data[1 + 2] == 1, "the retry is not the same sync"
 
-    cnt1 = await node.read("CNT1")
-    assert field(cnt1, "CCA_ABORT") == 1 and field(cnt1, "TX_DONE") == 1, f"CNT1 {cnt1:#x}"
-    assert await node.read_field("RADIO_ERROR") == 0, "tx_start under an abort counted as a radio error"
+    counts = await node.event_counts()
+    assert counts["CCA_ABORT"] == 1 and counts["TX_DONE"] == 1, f"events {counts}"
+    assert counts["RADIO_ERROR"] == 0, "tx_start under an abort counted as a radio error"
     entries = [stamp for is_tx, stamp in await drain_queue(node) if is_tx]
     expected = tx_stamp(node.local_at(sent.start_edge, snap), TX_LATENCY)
     assert entries == [expected], f"TX stamps {[hex(s) for s in entries]}, expected only the retry's {expected:#x}"
@@ -506,6 +513,7 @@ async def test_abort_meets_start(dut):
 async def test_sfd_meets_byte(dut):
     """A byte in the cycle of an SFD belongs to the frame before it."""
     env, node, probe = await start_env(dut, 208, ppm=-5.0)
+    node.count_events()
     await configure_follower(node)
     snap = await node.snapshot()
 
@@ -538,13 +546,13 @@ async def test_sfd_meets_byte(dut):
         f"stamps {[hex(s) for s in entries]}, FCS_ERROR {errors}")
 
     # Drive a PHR-flagged byte with an SFD and no frame before it
-    await node.write("CNT0", 0)
+    before = errors
     start = node.last_edge() + 8
     node.rx.schedule(start, data=5, phr=True)
     end = node.rx.send_frame(start, second, 33)
     await node.wait_edge(end + 8)
     entries = [value for _, value in await drain_queue(node)]
-    errors = await node.read_field("FCS_ERROR")
+    errors = await node.read_field("FCS_ERROR") - before
     dut._log.info("stray PHR with an SFD: %d stamps, FCS_ERROR %d", len(entries), errors)
     assert entries == [stamp(start, 33)] and errors == 0, f"stamps {[hex(s) for s in entries]}, FCS_ERROR {errors}"
 
@@ -637,12 +645,14 @@ async def test_every_interrupt(dut):
     point = lower.send(offset + ticks16(300))
     await node.wait_edge(point.apply + 6)
     await check_source(node, "PHASE_ALARM")
+    assert not await node.read("IRQ_STATUS") & irq_mask("FIT_DROP"), "fit dropped before the rate step"
     await node.cycles(4000)
     distance = lower.local(node.last_edge() + 6) - lower.local(point.sfd)
     point = lower.send(offset + ticks16(300) + ticks16(Fraction(distance, 1000)))
     await node.wait_edge(point.apply + 6)
     await check_source(node, "FIT_DROP")
-    assert await node.read_field("FIT_DROP") == 1
+    await node.cycles(APPLY_LATENCY)
+    assert not await node.read("IRQ_STATUS") & irq_mask("FIT_DROP"), "a second fit was dropped"
 
     # Abort root syncs past MAX_RETRIES
     await node.disable()

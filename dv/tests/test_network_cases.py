@@ -31,7 +31,7 @@ from dv.model.flood import (  # noqa: E402
     local_diff,
 )
 from dv.model.frames import SyncFields, Template, air_bytes, rx_verdict, with_fcs  # noqa: E402
-from dv.model.regmap import REGISTERS, irq_mask  # noqa: E402
+from dv.model.regmap import REGISTERS, irq_mask, place  # noqa: E402
 from dv.model.timing import AIR_MASK, LOCAL_MASK  # noqa: E402
 from dv.tb.env import AttemptPlan, PhaseAlarmHost, TsuEnv, interpolate_nt  # noqa: E402
 
@@ -109,10 +109,29 @@ async def status(node):
 
 
 async def counters(node):
-    cnt0, cnt1, cnt2, cnt3 = [await node.read(f"CNT{k}") for k in range(4)]
-    return dict(sync_accept=cnt0 & 0xFFFF, fcs_error=cnt0 >> 16, tx_done=cnt1 & 0xFFFF,
-                cca_abort=cnt1 >> 16, fit_drop=cnt2 & 0xFFFF, sync_drop=cnt2 >> 16,
-                radio_error=cnt3 & 0xFFFF)
+    """Event counts of the host, which counts the event interrupt bits from the test's start."""
+    counts = await node.event_counts()
+    return dict(sync_accept=counts["SYNC_ACCEPT"], fcs_error=counts["FCS_ERROR"],
+                tx_done=counts["TX_DONE"], cca_abort=counts["CCA_ABORT"],
+                fit_drop=counts["FIT_DROP"], sync_drop=counts["SYNC_DROP"],
+                radio_error=counts["RADIO_ERROR"])
+
+
+class Quiet:
+    """Holds the host's event polls off, so that the test can drive APB cycle by cycle."""
+
+    def __init__(self, node):
+        self.node = node
+
+    async def __aenter__(self):
+        if self.node.events is not None:
+            await self.node.events.pause()
+        assert not self.node.lock.locked(), f"node {self.node.index}: APB master busy"
+        return self.node
+
+    async def __aexit__(self, *exc):
+        if self.node.events is not None:
+            self.node.events.resume()
 
 
 # Edge recorder for the irq and pulse outputs
@@ -211,6 +230,8 @@ async def start_env(dut, seed, ppm, watchdog_cycles):
     env = TsuEnv(dut, nodes=len(ppm), ppm=ppm, seed=seed, watchdog_cycles=watchdog_cycles)
     env.collisions = Collisions(env)
     await env.start()
+    for node in env.nodes:
+        node.count_events()
     dut._log.info("seed %d, clocks at %s ppm", seed, ", ".join(f"{value:+.1f}" for value in ppm))
     return env
 
@@ -236,8 +257,9 @@ async def enable_at(node, cfg, lead=4):
 
     E is the first cycle in which the register holds the enable.
     """
-    value = 1 | (int(cfg.root_eligible) << 1)
-    async with node.lock:
+    control = node.model.values["CTRL"] & ~(place("ENABLE", 1) | place("ROOT_ELIGIBLE", 1))
+    value = control | place("ENABLE", 1) | place("ROOT_ELIGIBLE", int(cfg.root_eligible))
+    async with Quiet(node):
         await node.wait_edge(node.last_edge() + lead)
         access = node.last_edge() + 2
         node.model.write("CTRL", value)
@@ -1590,8 +1612,8 @@ async def test_lock_from_second_point(dut):
 
     # Read NT_LO in the apply cycle and two cycles later. The apply cycle still shows
     # the old line at the reset rate of 0, and the target is reached one cycle after it.
-    await node.wait_edge(first_apply - 2)
-    async with node.lock:
+    async with Quiet(node):
+        await node.wait_edge(first_apply - 2)
         nt_apply, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
         nt_after, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
     apply_local = mapping.local(first_apply)
@@ -1635,8 +1657,8 @@ async def test_lock_from_second_point(dut):
     await node.configure(CMP_CTRL=3)
     _, last, _ = await target.deliver(root)
     second_apply = apply_edge(mapping, last)
-    await node.wait_edge(second_apply - 2)
-    async with node.lock:
+    async with Quiet(node):
+        await node.wait_edge(second_apply - 2)
         nt_apply, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
     old_nt = target_nt + (mapping.local(second_apply) - apply_local) * (1 << 16)
     findings.expect(nt_apply == old_nt & 0xFFFFFFFF,
