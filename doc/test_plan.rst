@@ -36,7 +36,9 @@ Benches
        between points
    * - ``dv/model/test_model.py``
      - none
-     - self-checks of the reference model (CRC, frames, queue)
+     - self-checks of the reference model (CRC, frames, queue, flood
+       timer boundaries, start-up staggers against the spread that the
+       specification states, relay memory)
 
 Every node runs on its own cocotb clock, offset by up to 200 ppm and
 started at a random phase, at 1 fs resolution. The air model turns a TX SFD
@@ -71,15 +73,15 @@ Simulation settings
 -------------------
 
 The network tests shorten every flood time so that a run takes seconds.
-The values are constants at the top of ``dv/tests/test_network_cases.py``.
-The testbench writes SYNC_PERIOD and ROOT_TIMEOUT rounded up to whole
-256-tick units, so 5,000 ticks become 20 units (5,120 ticks) and 12,000
-ticks become 47 units (12,032 ticks):
-SYNC_PERIOD 5,000 ticks, ROOT_TIMEOUT 12,000 ticks, BACKOFF_UNIT 32 ticks
-with BACKOFF_EXP 3, MAX_RETRIES 2, HOP_LIMIT 8, AGE_LIMIT 4 (262,144
-ticks), TX latency 200 and RX latency 130 (1/64 tick). The sync period is
-longer than the 4,003-cycle fit delay plus a frame, so every fit applies
-before the next point.
+The values are constants at the top of ``dv/tests/test_network_cases.py``:
+SYNC_PERIOD 20 units (5,120 ticks), ROOT_TIMEOUT 47 units (12,032 ticks),
+BACKOFF_UNIT 32 ticks with BACKOFF_EXP 3, MAX_RETRIES 2, HOP_LIMIT 8,
+AGE_LIMIT 4 (262,144 ticks), TX latency 200 and RX latency 130 (1/64
+tick). Both timers are whole units, so the model places every timeout,
+election and root sync in its exact cycle. The sync period is longer than
+the 4,003-cycle fit delay plus a frame, so every fit applies before the
+next point, and ROOT_TIMEOUT covers the copies that come back two relays
+later, as the late-copy condition of the specification asks.
 
 Radio and registers
 -------------------
@@ -226,6 +228,18 @@ Network and accuracy
    * - test_newer_sequence_during_relay
      - a newer sequence during a relay's backoff replaces it, during its
        transmission it follows the committed frame
+   * - test_late_copy_after_timeout
+     - a node relays sequences 2 and 3, times out to unsynced at the
+       model's cycle, then adopts late copies of 2 and 3 without relaying
+       them and relays 4 once
+   * - test_cold_start_shared_low_bits
+     - IDs 0x0101, 0x0201 and 0x0301 draw different start-up staggers, the
+       first sync leaves exactly at the model's election, and one root
+       results with no collided sync
+   * - test_sibling_draw_pairs
+     - two siblings relay 46 sequences whose backoff draws take every pair
+       of different values at BACKOFF_EXP 3: each relay leaves exactly at
+       its model release, and no pair leaves in one cycle
 
 Requests that meet, interrupts and resets
 -----------------------------------------
