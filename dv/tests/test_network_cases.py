@@ -2031,9 +2031,9 @@ async def test_cold_start_shared_low_bits(dut):
     assert len(set(staggers)) == len(ids), f"equal staggers {staggers}"
 
     # Enable the three nodes together and place each election with the model
-    watch = RoleWatch(env)
     tasks = [cocotb.start_soon(enable_at(node, cfg)) for node, cfg in zip(env.nodes, configs)]
     enabled = [await task for task in tasks]
+    watch = RoleWatch(env)
     models = [FloodNode(cfg) for cfg in configs]
     for model, mapping, edge in zip(models, maps, enabled):
         model.enable(mapping.local(edge))
@@ -2135,7 +2135,8 @@ async def test_sibling_draw_pairs(dut):
     for _ in range(count):
         fields, lasts = send_to_all(env, root, [0, 1])
         for target in targets:
-            await target.node.wait_edge(lasts[target.index] + 4)
+            if target.node.last_edge() < lasts[target.index] + 4:
+                await target.node.wait_edge(lasts[target.index] + 4)
             local = target.map.local(lasts[target.index])
             decision = target.model.receive(local + 3, frame_model(fields), last_byte=local)
             cover_row(decision.row)
