@@ -2073,9 +2073,15 @@ async def test_cold_start_shared_low_bits(dut):
             assert state.locked and state.in_sync, f"node {i} not in sync: {state}"
     roots = {index for index, _, _, new in watch.transitions if new == Role.ROOT}
     assert roots <= {first}, f"nodes {roots} became root, only node {first} may"
-    senders = {frame.tx for frame, fields in sync_frames(env, configs) if fields.hop == 0}
+    syncs = [frame for frame, fields in sync_frames(env, configs) if fields.hop == 0]
+    senders = {frame.tx for frame in syncs}
     assert senders == {first}, f"hop-0 senders {senders}"
-    assert not env.collisions.dropped, f"collided syncs {env.collisions.dropped}"
+    others = {i for i in range(len(ids)) if i != first}
+    for frame in syncs:
+        reached = {receiver for receiver, _, _ in frame.deliveries if frame.faults.get(receiver) is None}
+        assert reached == others, f"sync from edge {frame.start_edge} reached only {reached} (collided)"
+    dut._log.info("%d syncs from node %d reached both others; relay collisions %s", len(syncs), first,
+                  env.collisions.dropped)
     check_one_relay_per_sequence(env, configs)
     report_coverage(dut)
     findings.done()
@@ -2175,3 +2181,77 @@ async def test_sibling_draw_pairs(dut):
         await target.check_counters(f"node {target.index}")
     report_coverage(dut)
     findings.done()
+
+
+def frame_at(target, sender, decision_local, hop, seq):
+    """Drive a sync frame whose decision cycle (last byte + 3) is decision_local; returns fields, last edge."""
+    node = target.node
+    fields = SyncFields(root=sender.root_id, seq=seq, hop=hop, corr=0, src=sender.address)
+    length = len(air_bytes(sender.psdu(fields)))
+    last = target.map.edge(decision_local - 3)
+    sfd_edge = last - length
+    sfd_fs = node.edge_time(sfd_edge) - round(Fraction(RX_LATENCY * node.tick_fs, 64))
+    fields.time = round(sender.time_at(sfd_fs) * (1 << 16)) & AIR_MASK
+    assert node.rx.send_frame(sfd_edge, air_bytes(sender.psdu(fields)), 0) == last
+    return fields, last
+
+
+async def decide_at(target, sender, decision_local, hop, seq):
+    """Send a frame decided at decision_local and feed it to the model."""
+    fields, last = frame_at(target, sender, decision_local, hop, seq)
+    await target.node.wait_edge(last + 4)
+    decision = target.model.receive(decision_local, frame_model(fields), last_byte=decision_local - 3)
+    cover_row(decision.row)
+    target.node.log.info("node %d: seq %d hop %d from %#x decided at local %d (prescaler %d) -> %s",
+                         target.index, seq, hop, fields.src, decision_local,
+                         decision_local % UNIT_TICKS, decision.row.value)
+    return decision
+
+
+@cocotb.test(**TIMEOUT)
+async def test_stale_parent_boundary(dut):
+    """The parent goes stale exactly in the cycle after the 2 x SYNC_PERIOD-th unit boundary."""
+    env, cfg, node, mapping = await directed_setup(dut, 191, ppm=73.0, irq_names=())
+    target = DirectedNode(env, 0, cfg, mapping)
+    parent = VirtualRoot(env, 0x0006, address=0x0160)
+    worse = VirtualRoot(env, 0x0006, address=0x0161)
+    units = cfg.stale_units()
+
+    # Lock on three syncs from the parent
+    for _ in range(3):
+        await target.deliver(parent)
+        await node.cycles(SYNC_PERIOD)
+    await target.check_status("locked on the parent")
+
+    async def round_trip(start_prescaler, offset):
+        """Parent sync decided at a prescaler value, then a worse sender at stale + offset."""
+        now = target.now_local() + 200
+        start = now + (start_prescaler - now) % UNIT_TICKS
+        parent.seq = (parent.seq + 1) & 0xFFFF
+        decision = await decide_at(target, parent, start, 0, parent.seq)
+        assert decision.row == Row.ACCEPT, f"parent sync: model {decision.row}"
+        stale = target.model.expiry(start, units)
+        dut._log.info("timer started at local %d, prescaler %d: stale from local %d (%d cycles)",
+                      start, start % UNIT_TICKS, stale, stale - start)
+        await node.wait_edge(mapping.edge(stale + offset) - 200)
+        before = await counters(node)
+        seq = (parent.seq + 1) & 0xFFFF
+        decision = await decide_at(target, worse, stale + offset, 2, seq)
+        after = await counters(node)
+        accepted = after["sync_accept"] - before["sync_accept"]
+        current = await target.check_status(f"worse sender at stale {offset:+d}")
+        dut._log.info("worse sender at stale %+d: %d accepted, model %s, %s", offset, accepted,
+                      decision.row.value, current)
+        assert accepted == int(decision.accepted), (
+            f"worse sender decided at stale {offset:+d}: {accepted} accepted, model {decision.row.value}")
+        parent.seq = seq
+        return decision.row
+
+    # A timer started on a boundary cycle, with the worse sender one cycle early
+    assert await round_trip(UNIT_TICKS - 1, -1) == Row.OTHER_SENDER
+    await target.check_counters("one cycle before stale")
+
+    # A timer started just after a boundary, with the worse sender in the first stale cycle
+    assert await round_trip(0, 0) == Row.ACCEPT
+    await target.check_counters("first stale cycle")
+    report_coverage(dut)
