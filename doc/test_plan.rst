@@ -236,6 +236,10 @@ Network and accuracy
      - IDs 0x0101, 0x0201 and 0x0301 draw different start-up staggers, the
        first sync leaves exactly at the model's election, and one root
        results with no collided sync
+   * - test_stale_parent_boundary
+     - a worse sender decided one cycle before the model's stale instant
+       is dropped, with the timer started on a unit boundary, and one
+       decided in the first stale cycle is accepted
    * - test_sibling_draw_pairs
      - two siblings relay 46 sequences whose backoff draws take every pair
        of different values at BACKOFF_EXP 3: each relay leaves exactly at
