@@ -178,7 +178,10 @@ Network and accuracy
      - one sequence from two senders gives one point and one relay, and
        the parent moves to the lower hop
    * - test_acceptance_table
-     - election of a lone node, then every row of the acceptance table
+     - election of a lone node, its first sync exactly at the model's
+       election and the next at the model's timer expiry, then every row of
+       the acceptance table, with a worse sender dropped before and accepted
+       after the model's stale instant
    * - test_no_repeat_after_timeout
      - a node that loses and regains its root never relays one sequence
        twice
