@@ -10,13 +10,16 @@ if str(ROOT) not in sys.path:
 
 import cocotb  # noqa: E402
 from cocotb.triggers import Timer  # noqa: E402
+from fractions import Fraction  # noqa: E402
 
 from dv.model.crc import fcs_ok  # noqa: E402
-from dv.model.flood import APPLY_LATENCY  # noqa: E402
+from dv.model.flood import APPLY_LATENCY, NT_FRAC_BITS, compare_fires  # noqa: E402
 from dv.model.frames import PAYLOAD_BYTES, SyncFields, Template, air_bytes, build_sync_psdu, with_fcs  # noqa: E402
-from dv.model.regmap import ROLE_FOLLOWER, ROLE_ROOT, ROLE_UNSYNCED, irq_mask, place  # noqa: E402
+from dv.model.regmap import FIELDS, REGISTERS, ROLE_FOLLOWER, ROLE_ROOT, ROLE_UNSYNCED, irq_mask, place  # noqa: E402
+from dv.model.stampq import StampQueue  # noqa: E402
 from dv.model.timing import (  # noqa: E402
     AIR_MASK,
+    LOCAL_MASK,
     inserted_correction,
     inserted_time,
     rx_stamp,
@@ -28,8 +31,10 @@ from dv.tb.env import AttemptPlan, TsuEnv  # noqa: E402
 from test_collision_cases import (  # noqa: E402
     ALL_IRQ,
     RX_LATENCY,
+    Probe,
     Sender,
     access_at,
+    arm_channel,
     clear_irq,
     configure_follower,
     data_frame,
@@ -63,6 +68,9 @@ SPAN_SETTINGS = ((30 * 64 + 17, -40, None), (5 * 64 + 3, 0, None), (30 * 64 + 17
                  (30 * 64 + 17, 10, (1, 45, 1)))
 SPAN_FRAMES = 3
 SPAN_MAX_START_DELAY = 50
+OFFER_PERIOD = 5000
+STEP_PERIOD = 1000
+EVENT_NAMES = ("SYNC_ACCEPT", "SYNC_DROP", "FIT_DROP", "FCS_ERROR", "TX_DONE", "CCA_ABORT", "RADIO_ERROR")
 
 
 # Setup
@@ -644,3 +652,415 @@ async def test_tx_ready_long_stall(dut):
     assert entries == [(1, 0, stamp)], f"queue {entries}, expected TX stamp {stamp:#x}"
     counters = await read_counters(node)
     assert counters["RADIO_ERROR"] == 0 and counters["TX_DONE"] == 1, f"counters {counters}"
+
+
+# Event reads that hold for a counter map and for a status-bit map
+async def events(node, *names):
+    """Count of each event, or 1 when only its IRQ_STATUS bit exists and is set."""
+    result = {}
+    status = None
+    for name in names:
+        if name in FIELDS:
+            result[name] = await node.read_field(name)
+            continue
+        if status is None:
+            status = await node.read("IRQ_STATUS")
+        result[name] = int(bool(status & irq_mask(name)))
+    return result
+
+
+async def clear_events(node):
+    """Clear every interrupt bit and every event counter the map has."""
+    await clear_irq(node)
+    for register in sorted({FIELDS[name][0] for name in EVENT_NAMES if name in FIELDS}):
+        await node.write(register, 0)
+
+
+# Enable cleared while a frame waits for its first byte
+async def start_root(node, tx_latency, sync_period):
+    await node.disable()
+    node.radio.ready_mode = "always"
+    await node.configure(node_id=NODE_ID, template=Template.default(), tx_latency=tx_latency,
+                         rx_latency=RX_LATENCY, hop_comp=HOP_COMP, sync_period=sync_period,
+                         root_timeout=ROOT_TIMEOUT, backoff=ROOT_BACKOFF)
+    await clear_events(node)
+    await node.enable(root_eligible=True)
+
+
+async def wait_offer(node, count, limit):
+    """Wait for the attempt after `count` attempts; returns it."""
+    deadline = node.last_edge() + limit
+    while len(node.radio.attempts) <= count:
+        assert node.last_edge() < deadline, f"no TX frame offered within {limit} cycles"
+        await node.cycles(1)
+    return node.radio.attempts[count]
+
+
+async def wait_end(node, attempt, limit=20_000):
+    deadline = node.last_edge() + limit
+    while not (attempt.completed or attempt.aborted):
+        assert node.last_edge() < deadline, f"attempt offered at edge {attempt.first_edge} never ended"
+        await node.cycles(1)
+
+
+async def check_quiet_after_disable(node, count, label, cycles):
+    """Nothing is offered while disabled and no radio error was counted."""
+    await node.cycles(cycles)
+    assert len(node.radio.attempts) == count, (
+        f"{label}: {len(node.radio.attempts) - count} frames offered while disabled")
+    seen = await events(node, "RADIO_ERROR", "TX_FAIL")
+    assert not any(seen.values()), f"{label}: events {seen}"
+    assert not await drain_queue(node), f"{label}: stamp left in the queue after disable"
+    assert not node.radio.errors, f"{label}: radio handshake errors {node.radio.errors}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_enable_cleared_before_first_byte(dut):
+    """Enable cleared while a frame is offered and no byte was taken: the frame completes or aborts."""
+    env, node = await start_node(dut, 308, -83.0, watchdog_cycles=1_500_000)
+    latency = 30 * 64 + 5
+    period = OFFER_PERIOD
+
+    # Hold tx_ready low across the offer, clear enable, then let the frame go
+    for label, start_delay, abort in (("tx_start after the disable", 40, False),
+                                      ("tx_start before the disable", 1, False),
+                                      ("cca_abort after the disable", None, True)):
+        await start_root(node, latency, period)
+        snap = await node.snapshot()
+        node.radio.ready_mode = "toggle"
+        node.radio.ready_probability = 0.0
+        count = len(node.radio.attempts)
+        if abort:
+            node.radio.plan(AttemptPlan(start=False))
+        else:
+            node.radio.plan(AttemptPlan(start_delay=start_delay))
+        attempt = await wait_offer(node, count, ROOT_TIMEOUT + 4 * period)
+        await node.disable()
+        disabled = node.last_edge()
+        assert not attempt.taken, f"{label}: a byte was taken before the disable"
+        node.log.info("%s: offered at edge %d, enable cleared at edge %d, tx_start at %s", label,
+                      attempt.first_edge, disabled, attempt.start_edge)
+        if abort:
+            node.radio.pulse(node.last_edge() + 4, cca_abort=True)
+            await wait_end(node, attempt)
+            assert attempt.aborted and not attempt.taken, f"{label}: attempt {attempt}"
+            assert (await events(node, "CCA_ABORT"))["CCA_ABORT"] == 1, f"{label}: CCA_ABORT not raised"
+        else:
+            if start_delay > 1:
+                while attempt.start_edge is None:
+                    await node.cycles(1)
+                assert attempt.start_edge > disabled, f"{label}: tx_start at {attempt.start_edge}"
+            else:
+                assert attempt.start_edge is not None and attempt.start_edge < disabled, (
+                    f"{label}: tx_start at {attempt.start_edge}, disable at {disabled}")
+            await node.cycles(3 * latency // 64)
+            assert not attempt.taken and not attempt.aborted, f"{label}: attempt {attempt}"
+            node.radio.ready_mode = "always"
+            await wait_end(node, attempt)
+            assert attempt.completed, f"{label}: frame did not complete"
+            check_sync_tx(node, attempt.frame, snap, tx_latency=latency)
+        node.radio.ready_mode = "always"
+        await check_quiet_after_disable(node, count + 1, label, ROOT_TIMEOUT + 3 * period)
+        dut._log.info("%s: frame %s, nothing followed", label, "aborted" if abort else "completed")
+
+    # Clear enable with its access phase ending around the first valid cycle of a predicted offer
+    for relative in (-1, 0, 1):
+        label = f"disable at offer {relative:+d}"
+        await start_root(node, latency, period)
+        snap = await node.snapshot()
+        count = len(node.radio.attempts)
+        first = await wait_offer(node, count, ROOT_TIMEOUT + 4 * period)
+        second = await wait_offer(node, count + 1, 2 * period + 20_000)
+        spacing = second.first_edge - first.first_edge
+        predicted = second.first_edge + spacing
+        await wait_end(node, second)
+        node.radio.ready_mode = "toggle"
+        node.radio.ready_probability = 0.0
+        node.radio.plan(AttemptPlan(start_delay=20))
+        await access_at(node, predicted + relative, "CTRL", write=True,
+                        data=node.model.values["CTRL"] & ~1)
+        await node.cycles(10)
+        offered = len(node.radio.attempts) > count + 2
+        if offered:
+            attempt = node.radio.attempts[count + 2]
+            assert attempt.first_edge == predicted, (
+                f"{label}: offered at edge {attempt.first_edge}, predicted {predicted} from spacing {spacing}")
+            assert not attempt.taken, f"{label}: byte taken while tx_ready was low"
+            node.radio.ready_mode = "always"
+            await wait_end(node, attempt)
+            assert attempt.completed, f"{label}: frame did not complete"
+            check_sync_tx(node, attempt.frame, snap, tx_latency=latency)
+        else:
+            node.radio.plans.clear()
+            assert relative < 0, f"{label}: no frame offered although valid was due before the disable"
+        node.radio.ready_mode = "always"
+        await check_quiet_after_disable(node, len(node.radio.attempts), label, ROOT_TIMEOUT + 3 * period)
+        dut._log.info("%s: offers %d apart, frame %s", label, spacing,
+                      "completed" if offered else "never offered")
+
+
+# Back-to-back frames with the shortest template
+def burst_plan(rng, kinds):
+    """PSDU lengths of the non-sync frames of a burst, two to five bytes."""
+    return [rng.randrange(2, 6) if kind == "data" else None for kind in kinds]
+
+
+def short_data_frame(length, fill):
+    return with_fcs(bytes((fill + 17 * index) & 0xFF for index in range(length - 2)))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_back_to_back_shortest_template(dut):
+    """Frames back to back with TMPL_LEN 3: queue stamps and fitted points are the corrected stamps."""
+    env, node = await start_node(dut, 309, 117.0, watchdog_cycles=1_000_000)
+    rng = random.Random(309)
+    template = template_of(3)
+    await configure_follower(node, enable=False, irq_enable=ALL_IRQ)
+    await node.configure(template=template)
+    snap = await node.snapshot()
+    await node.enable()
+    await clear_events(node)
+    offset = ticks16(Fraction(-31_337, 8)) + 0x1234
+    sequence = 0x7FF0
+    bursts = (
+        ("sync", "data", "data", "sync", "data", "sync"),
+        ("data", "sync", "sync", "data", "data", "data", "sync", "data"),
+        ("sync", "sync", "sync"),
+    )
+    points = 0
+    for index, kinds in enumerate(bursts):
+        # Send one burst, each SFD in the cycle after the previous frame's last byte
+        queue = StampQueue()
+        lengths = burst_plan(rng, kinds)
+        edge = node.last_edge() + 8
+        expected = []
+        last_sync = None
+        for kind, length in zip(kinds, lengths):
+            phase = rng.choice([0, 63, rng.randrange(64)])
+            x = rx_stamp(node.local_at(edge, snap), phase, RX_LATENCY)
+            if kind == "sync":
+                sequence = (sequence + 1) & 0xFFFF
+                psdu = matching_psdu(template, seq=sequence, hop=7, time=(x * 1024 + offset) & AIR_MASK)
+            else:
+                psdu = short_data_frame(length, rng.randrange(256))
+            assert fcs_ok(psdu) and len(psdu) != template.sync_length() or kind == "sync"
+            for entry in queue.entries[:-1]:
+                entry.state = "ready"
+            queue.cycle(rx_alloc=(0, x))
+            expected.append((kind, edge, phase, x))
+            last = node.rx.send_frame(edge, air_bytes(psdu), phase)
+            if kind == "sync":
+                last_sync = last
+                points += 1
+            edge = last + 1
+        for entry in queue.entries:
+            entry.state = "ready"
+        await node.wait_edge(last + 10)
+
+        # Check the queue against the model
+        entries = await drain_queue(node)
+        wanted = [entry.stamp for entry in queue.entries]
+        node.log.info("burst %d: %s, %d frames in %d cycles, %d stamps kept", index, "/".join(kinds),
+                      len(kinds), last - expected[0][1] + 1, len(entries))
+        assert [value for is_tx, _, value in entries] == wanted and not any(e[0] for e in entries), (
+            f"burst {index}: queue {[hex(e[2]) for e in entries]}, expected {[hex(s) for s in wanted]}")
+        tags = [tag for _, tag, _ in entries]
+        assert all((b - a) % 16 == 1 for a, b in zip(tags, tags[1:])), f"burst {index}: tags {tags}"
+        overflow = bool(await node.read("IRQ_STATUS") & irq_mask("STAMP_OVERFLOW"))
+        assert overflow == (queue.overflows > 0), (
+            f"burst {index}: STAMP_OVERFLOW {overflow}, model overwrote {queue.overflows} entries")
+        seen = await events(node, "FCS_ERROR", "SYNC_DROP", "FIT_DROP")
+        assert not any(seen.values()), f"burst {index}: events {seen}"
+
+        # Check the fit of the points against the line they were put on
+        await node.wait_edge(last_sync + APPLY_LATENCY + 12)
+        current = await node.snapshot()
+        status = await read_status(node)
+        rate = await node.read("RATE")
+        phase_error = await node.read("PHASE_ERR")
+        node.log.info("burst %d: STATUS %s, RATE %d, PHASE_ERR %#x", index, status, rate, phase_error)
+        assert current.nt == nt_after_step(current.local, offset), (
+            f"burst {index}: NT {current.nt:#x} at local {current.local:#x} is off the line of the points")
+        assert rate == 0, f"burst {index}: RATE {rate:#x} from points on one offset"
+        assert status["LOCKED"] and status["ROLE"] == ROLE_FOLLOWER, f"burst {index}: STATUS {status}"
+        assert status["TABLE_POINTS"] == min(points, 8), f"burst {index}: {status['TABLE_POINTS']} points"
+        if index > 0:
+            assert phase_error == 0, f"burst {index}: PHASE_ERR {phase_error:#x} from points on the line"
+        await clear_events(node)
+
+
+# Relock step while a periodic compare channel runs
+def channel_fires(node, snap, lines, compare, period, first_edge, last_edge):
+    """Fire edges of a periodic channel; lines maps a start edge to the 48.16 offset from then on."""
+    starts = sorted(lines)
+    fires = []
+    for edge in range(first_edge, last_edge + 1):
+        offset = lines[max(start for start in starts if start <= edge)]
+        nt40 = nt_after_step(node.local_at(edge, snap), offset) << (NT_FRAC_BITS - 16)
+        if compare_fires(nt40, compare):
+            fires.append(edge)
+            if not period:
+                break
+            compare = (compare + period) & LOCAL_MASK
+    return fires, compare
+
+
+async def rearm_and_check(node, probe, snap, offset, channel, period, label):
+    """Arm a channel in the current network time and check four fires at the model's edges."""
+    current = await node.snapshot()
+    assert current.nt == nt_after_step(current.local, offset), f"{label}: NT off the stepped line"
+    compare = (current.nt >> 16) + 600
+    await clear_irq(node)
+    await arm_channel(node, channel, compare, period, arm=1 << channel)
+    start = node.last_edge()
+    fires, _ = channel_fires(node, snap, {0: offset}, compare, period, current.edge, current.edge + 5 * period)
+    fires = fires[:4]
+    await node.wait_edge(fires[-1] + 3)
+    await node.write("CMP_CTRL", 0)
+    if channel == 0:
+        pulses = [edge - 1 for edge in probe.rises("pulse", since=start)]
+        assert pulses[:4] == fires, f"{label}: channel fires at {pulses[:6]}, model {fires}"
+    assert await node.read("IRQ_STATUS") & irq_mask(f"CMP{channel}"), f"{label}: CMP{channel} not raised"
+    node.log.info("%s: channel %d re-armed at C %#x, fires at %s", label, channel, compare, fires)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_relock_step_with_periodic_compare(dut):
+    """A relock step of seconds disarms both running channels, raises TIME_STEP, and never storms."""
+    env, node = await start_node(dut, 310, -143.0, watchdog_cycles=1_000_000)
+    probe = Probe(node)
+    await configure_follower(node, irq_enable=ALL_IRQ, PULSE_WIDTH=2)
+    snap = await node.snapshot()
+    sender = Sender(node, snap, root=VIRTUAL_ROOT, address=VIRTUAL_SENDER)
+    line = ticks16(Fraction(40_001, 4))
+    for _ in range(2):
+        point = sender.send(line)
+        await node.wait_edge(point.apply + 10)
+    status = await read_status(node)
+    assert status["LOCKED"], f"not locked: {status}"
+
+    for label, step_seconds in (("forward 3 s", 3), ("back 2 s", -2)):
+        # Run both channels with a period on the old line
+        current = await node.snapshot()
+        assert current.nt == nt_after_step(current.local, line), f"{label}: NT off the line before the step"
+        compare0 = (current.nt >> 16) + 500
+        compare1 = (current.nt >> 16) + 777
+        await arm_channel(node, 0, compare0, STEP_PERIOD)
+        await arm_channel(node, 1, compare1, STEP_PERIOD + 123)
+        await node.write("CMP_CTRL", 3)
+        armed = node.last_edge()
+
+        # Relock and step by seconds with a one-point fit
+        await flush_and_relock(node)
+        stepped = (line + ticks16(step_seconds * TICKS_PER_SECOND)) & AIR_MASK
+        point = sender.send(stepped)
+        await node.wait_edge(point.apply - 40)
+        await clear_irq(node)
+        await node.wait_edge(point.apply + 6)
+        irq = await node.read("IRQ_STATUS")
+        await clear_irq(node)
+        await node.wait_edge(point.apply + 3 * STEP_PERIOD)
+        after = await node.snapshot()
+        assert after.nt == nt_after_step(after.local, stepped), (
+            f"{label}: NT {after.nt:#x} at local {after.local:#x}, expected a step onto {stepped:#x}")
+        arm = await node.read("CMP_CTRL")
+        node.log.info("%s: step at edge %d, IRQ_STATUS %#x, CMP_CTRL %d", label, point.apply, irq, arm)
+        assert irq & irq_mask("TIME_STEP"), f"{label}: TIME_STEP not raised"
+        assert arm == 0, f"{label}: CMP_CTRL {arm} after the step"
+        irq = await node.read("IRQ_STATUS")
+
+        # Check every fire up to the step against the model, and none after it
+        window_end = node.last_edge()
+        wanted, _ = channel_fires(node, snap, {0: line, point.apply + 1: stepped}, compare0, STEP_PERIOD,
+                                  armed - 10, point.apply)
+        pulses = [edge - 1 for edge in probe.rises("pulse", since=armed - 10) if edge <= window_end]
+        node.log.info("%s: %d fires of channel 0 before the step, pulses %d", label, len(wanted), len(pulses))
+        assert pulses == wanted, f"{label}: channel 0 fired at {pulses[-8:]}, model {wanted[-8:]}"
+        assert irq & irq_mask("CMP0", "CMP1") == 0, f"{label}: a channel fired after the step, IRQ_STATUS {irq:#x}"
+
+        # Re-arm in the new time, then lock with a second point, whose step disarms again
+        await rearm_and_check(node, probe, snap, stepped, 0, STEP_PERIOD, f"{label}, after the step")
+        await rearm_and_check(node, probe, snap, stepped, 1, STEP_PERIOD, f"{label}, after the step")
+        await arm_channel(node, 0, 1 << 46, STEP_PERIOD, arm=3)
+        await arm_channel(node, 1, 1 << 46, STEP_PERIOD, arm=3)
+        point = sender.send(stepped)
+        await node.wait_edge(point.apply + 10)
+        status = await read_status(node)
+        assert status["LOCKED"], f"{label}: second point did not lock: {status}"
+        assert await node.read("CMP_CTRL") == 0, f"{label}: the locking step left a channel armed"
+        await rearm_and_check(node, probe, snap, stepped, 0, STEP_PERIOD, f"{label}, locked")
+        line = stepped
+
+
+# Reset with frames in flight in both directions
+@cocotb.test(**TIMEOUT)
+async def test_reset_both_directions_first_cycle(dut):
+    """Reset while a TX frame and an RX frame are in flight, then an APB write and an SFD in the first cycle."""
+    env, node = await start_node(dut, 311, 66.0, watchdog_cycles=600_000)
+    rng = random.Random(311)
+    latency = 30 * 64 + 9
+    for phase in ("time_field", "mid_payload"):
+        # Offer a root sync slowly and start a long RX frame under it
+        await start_root(node, latency, OFFER_PERIOD)
+        node.radio.ready_mode = "toggle"
+        node.radio.ready_probability = 0.25
+        attempt = await wait_offer(node, len(node.radio.attempts), ROOT_TIMEOUT + 4 * OFFER_PERIOD)
+        while not (attempt.stalled_at_time if phase == "time_field" else len(attempt.taken) >= 18):
+            await node.cycles(1)
+        sfd = node.last_edge() + 3
+        last = node.rx.send_frame(sfd, air_bytes(data_frame(60, rng.randrange(256))), 11)
+        await node.wait_edge(sfd + 12)
+        assert not (attempt.completed or attempt.aborted), f"{phase}: TX frame ended before the reset"
+        node.log.info("%s: reset with %d TX bytes taken and RX frame %d bytes in", phase, len(attempt.taken),
+                      node.last_edge() - sfd - 1)
+
+        # Reset, with an SFD and a frame starting in the first cycle after it
+        first = {}
+
+        def on_release(release_edge, first=first):
+            first["edge"] = release_edge + 1
+            first["last"] = node.rx.send_frame(release_edge + 1, air_bytes(data_frame(12, 0x5A)), 29)
+
+        release = await node.reset(on_release=on_release)
+        assert last > release, f"{phase}: RX frame ended before the reset was released"
+        _, error = await node.apb_direct(REGISTERS["NODE_ID"].offset, write=True, data=0x0123)
+        node.model.write("NODE_ID", 0x0123)
+        assert not error, f"{phase}: PSLVERR on the first-cycle write"
+        assert await node.read("NODE_ID") == 0x0123, f"{phase}: first-cycle NODE_ID write lost"
+        node.radio.ready_mode = "always"
+        await node.wait_edge(max(last, first["last"]) + 10)
+
+        # Check the reset state and that nothing of the old frames survived
+        for name, reg in REGISTERS.items():
+            if name in ("NT_LO", "NT_HI", "LOCAL_LO", "LOCAL_HI", "NODE_ID") or reg.access == "WO":
+                continue
+            value = await node.read(name)
+            assert value == reg.reset, f"{phase}: {name} reads {value:#x} after the reset"
+        snap = await node.snapshot()
+        assert snap.local == (snap.edge - release - 1) & LOCAL_MASK, (
+            f"{phase}: local {snap.local} at edge {snap.edge}, released at {release}")
+        assert snap.nt == snap.local << 16, f"{phase}: network time {snap.nt:#x} after the reset"
+        assert node.radio.attempt is None and not node.radio.errors, f"{phase}: TX side {node.radio.errors}"
+        assert not await drain_queue(node), f"{phase}: a stamp survived the reset"
+
+        # Check that both directions work again
+        await node.configure(node_id=NODE_ID, template=Template.default(), tx_latency=latency,
+                             rx_latency=RX_LATENCY, hop_comp=HOP_COMP)
+        await node.enable()
+        snap = await node.snapshot()
+        sfd = node.last_edge() + 6
+        last = node.rx.send_frame(sfd, air_bytes(data_frame(20, 0x11)), 40)
+        await node.wait_edge(last + 6)
+        entries = await drain_queue(node)
+        wanted = rx_stamp(node.local_at(sfd, snap), 40, RX_LATENCY)
+        assert [(is_tx, value) for is_tx, _, value in entries] == [(0, wanted)], (
+            f"{phase}: queue {entries} after the reset, expected RX stamp {wanted:#x}")
+        count = len(node.radio.attempts)
+        await start_root(node, latency, OFFER_PERIOD)
+        snap = await node.snapshot()
+        attempt = await wait_offer(node, count, ROOT_TIMEOUT + 4 * OFFER_PERIOD)
+        await wait_end(node, attempt)
+        assert attempt.completed, f"{phase}: first frame after the reset did not complete"
+        check_sync_tx(node, attempt.frame, snap, tx_latency=latency)
+        await node.disable()
+        dut._log.info("%s: reset state exact, RX stamp and TX frame exact after it", phase)
