@@ -4,16 +4,21 @@
 -- root-eligible and node 2 is not. Air frames go into a queue per receiver,
 -- where they can arrive twice through two parents or be lost. Time is
 -- abstract: timeouts, parent staleness, backoff expiry, fit outcomes and
--- CCA aborts are free choices.
+-- CCA aborts are free choices, except that the air keeps the lateness bound
+-- of the specification. A node hears a sync instance first at some copy,
+-- and every later copy ends within ROOT_TIMEOUT of that one, while a timeout
+-- comes at least ROOT_TIMEOUT after the node's last accepted sync. So a node
+-- cannot time out while a copy of an instance that it heard at or before its
+-- last accepted sync is still in flight anywhere, or still waits to be sent
+-- by another node.
 --
 -- Left out to keep the run under five minutes: the root sync period (a root
 -- may send at any time, up to MAX_SYNCS syncs in the whole run), the stagger
 -- of the election, promotion after PROMOTE_POINTS points instead of eight,
--- one retry instead of MAX_RETRIES, HOP_LIMIT of 3, and the fit pipeline
--- itself (fit_pipeline.m). Each receiver holds one frame in flight, so two
--- frames never overtake each other at one receiver, and a frame that meets
--- a full receiver is lost. A run with two frames per receiver and four
--- syncs does not finish in five minutes.
+-- one retry instead of MAX_RETRIES, HOP_LIMIT of 3, enable, reset, and the
+-- fit pipeline itself (fit_pipeline.m). Each receiver holds one frame in
+-- flight, so two frames never overtake each other at one receiver, and a
+-- frame that meets a full receiver is lost.
 
 const
   NODES: 3;
@@ -24,12 +29,13 @@ const
   HOP_LIMIT: 3;
   PROMOTE_POINTS: 2;
   MAX_RETRIES: 1;
-  -- Allow a timeout only once no frame is in flight or pending anywhere,
-  -- which stands for ROOT_TIMEOUT being longer than a flood takes.
-  TIMEOUT_WAITS_FOR_AIR: true;
-  -- Remember the root and sequence of the last committed relay across
-  -- epochs, so an adopted duplicate of it is not relayed twice.
-  RELAY_MEMORY: true;
+  -- Refuse a relay of the remembered root unless its sequence is newer than
+  -- the remembered one. False gives the earlier rule, which refused only the
+  -- remembered sequence itself.
+  RELAY_MEMORY_NEWER: true;
+  -- Exempt copies of the remembered root from the lateness bound, so they
+  -- can arrive however late, as the specification claims the memory allows.
+  LATE_REMEMBERED_ROOT: false;
   -- A new root continues from the newer of its own last sent sequence and
   -- the newest accepted one, so an earlier tenure of the same root ID
   -- never makes its syncs look old or duplicate.
@@ -99,7 +105,9 @@ var
   node: array [node_t] of node_state_t;
   air: array [node_t] of queue_t;
   issued: ghost_t;
-  relayed: array [node_t] of array [node_t] of array [ghost_t] of boolean;
+  relayed: array [node_t] of array [node_t] of array [seq_t] of boolean;
+  heard: array [node_t] of array [ghost_t] of boolean;
+  bounded: array [node_t] of array [ghost_t] of boolean;
 
 function eligible(n: node_t): boolean;
 begin
@@ -113,17 +121,48 @@ begin
   return d >= 1 & d < SEQ_HALF;
 end;
 
-function air_quiet(): boolean;
+-- A copy of f may still reach n only before n's next timeout
+function bound_holds(n: node_t; f: frame_t): boolean;
+begin
+  if !bounded[n][f.ghost] then return false; endif;
+  if LATE_REMEMBERED_ROOT & !isundefined(node[n].last_root) then
+    if f.root = node[n].last_root then return false; endif;
+  endif;
+  return true;
+end;
+
+-- No copy that the bound keeps ahead of a timeout of n is still to come.
+-- A copy in flight to another node counts too, because that node may relay
+-- it to n.
+function timeout_allowed(n: node_t): boolean;
 begin
   for m: node_t do
     for i: slot_t do
-      if air[m].valid[i] then return false; endif;
+      if air[m].valid[i] then
+        if bound_holds(n, air[m].frame[i]) then return false; endif;
+      endif;
     endfor;
-    if node[m].relay = RELAY_WAIT | node[m].tx_busy then
-      return false;
+    if m != n then
+      if node[m].relay = RELAY_WAIT then
+        if bound_holds(n, node[m].relay_frame) then return false; endif;
+      endif;
+      if node[m].tx_busy then
+        if bound_holds(n, node[m].tx_frame) then return false; endif;
+      endif;
     endif;
   endfor;
   return true;
+end;
+
+-- Refuse a relay that the relay memory covers
+function remembered(n: node_t; f: frame_t): boolean;
+begin
+  if isundefined(node[n].last_root) then return false; endif;
+  if node[n].last_root != f.root then return false; endif;
+  if RELAY_MEMORY_NEWER then
+    return !newer(f.seq, node[n].last_seq);
+  endif;
+  return f.seq = node[n].last_seq;
 end;
 
 -- Clear the relay and fit state of one node
@@ -218,8 +257,7 @@ begin
   drop_relay(n);
   node[n].tx_retry_ok := false;
   if f.hop + 1 < HOP_LIMIT then
-    if !(RELAY_MEMORY & !isundefined(node[n].last_root) &
-         node[n].last_root = f.root & node[n].last_seq = f.seq) then
+    if !remembered(n, f) then
       node[n].relay := RELAY_WAIT;
       node[n].relay_frame := f;
       node[n].relay_frame.src := n;
@@ -230,6 +268,9 @@ end;
 
 procedure accept(n: node_t; f: frame_t);
 begin
+  for g: ghost_t do
+    if heard[n][g] then bounded[n][g] := true; endif;
+  endfor;
   node[n].seq := f.seq;
   node[n].ghost := f.ghost;
   node[n].parent := f.src;
@@ -292,9 +333,13 @@ startstate "cold start"
       undefine air[n].frame[i];
     endfor;
     for r: node_t do
-      for g: ghost_t do
-        relayed[n][r][g] := false;
+      for s: seq_t do
+        relayed[n][r][s] := false;
       endfor;
+    endfor;
+    for g: ghost_t do
+      heard[n][g] := false;
+      bounded[n][g] := false;
     endfor;
   endfor;
   issued := 0;
@@ -311,6 +356,7 @@ ruleset n: node_t do
     begin
       f := air[n].frame[i];
       remove_frame(n, i);
+      heard[n][f.ghost] := true;
 
       if f.root = n then
         -- drop and count
@@ -367,7 +413,7 @@ ruleset n: node_t do
 
   -- Follower timeout
   rule "root timeout"
-    node[n].role = FOLLOWER & (!TIMEOUT_WAITS_FOR_AIR | air_quiet())
+    node[n].role = FOLLOWER & timeout_allowed(n)
   ==>
   begin
     if eligible(n) then
@@ -379,7 +425,7 @@ ruleset n: node_t do
 
   -- Election from unsynced
   rule "election"
-    node[n].role = UNSYNCED & eligible(n) & (!TIMEOUT_WAITS_FOR_AIR | air_quiet())
+    node[n].role = UNSYNCED & eligible(n) & timeout_allowed(n)
   ==>
   begin
     become_root(n, true);
@@ -459,9 +505,9 @@ ruleset n: node_t do
   ==>
   begin
     if !node[n].tx_is_sync then
-      assert !relayed[n][node[n].tx_frame.root][node[n].tx_frame.ghost]
-        "second relay of one sequence";
-      relayed[n][node[n].tx_frame.root][node[n].tx_frame.ghost] := true;
+      assert !relayed[n][node[n].tx_frame.root][node[n].tx_frame.seq]
+        "second relay of one root and sequence";
+      relayed[n][node[n].tx_frame.root][node[n].tx_frame.seq] := true;
     endif;
     broadcast(n, node[n].tx_frame);
     node[n].tx_busy := false;

@@ -1004,8 +1004,10 @@ async def test_reset_both_directions_first_cycle(dut):
         await start_root(node, latency, OFFER_PERIOD)
         node.radio.ready_mode = "toggle"
         node.radio.ready_probability = 0.25
+        node.radio.plan(AttemptPlan(start_delay=150 if phase == "time_field" else 1))
         attempt = await wait_offer(node, len(node.radio.attempts), ROOT_TIMEOUT + 4 * OFFER_PERIOD)
         while not (attempt.stalled_at_time if phase == "time_field" else len(attempt.taken) >= 18):
+            assert not (attempt.completed or attempt.aborted), f"{phase}: TX frame ended early"
             await node.cycles(1)
         sfd = node.last_edge() + 3
         last = node.rx.send_frame(sfd, air_bytes(data_frame(60, rng.randrange(256))), 11)
@@ -1014,21 +1016,18 @@ async def test_reset_both_directions_first_cycle(dut):
         node.log.info("%s: reset with %d TX bytes taken and RX frame %d bytes in", phase, len(attempt.taken),
                       node.last_edge() - sfd - 1)
 
-        # Reset, with an SFD and a frame starting in the first cycle after it
-        first = {}
-
-        def on_release(release_edge, first=first):
-            first["edge"] = release_edge + 1
-            first["last"] = node.rx.send_frame(release_edge + 1, air_bytes(data_frame(12, 0x5A)), 29)
+        # Reset, with an SFD in the first cycle after it while the old frame's bytes still flow
+        def on_release(release_edge):
+            node.rx.schedule(release_edge + 1, sfd=True, phase=29)
 
         release = await node.reset(on_release=on_release)
-        assert last > release, f"{phase}: RX frame ended before the reset was released"
+        assert last > release + 1, f"{phase}: RX frame ended before the reset was released"
         _, error = await node.apb_direct(REGISTERS["NODE_ID"].offset, write=True, data=0x0123)
         node.model.write("NODE_ID", 0x0123)
         assert not error, f"{phase}: PSLVERR on the first-cycle write"
         assert await node.read("NODE_ID") == 0x0123, f"{phase}: first-cycle NODE_ID write lost"
         node.radio.ready_mode = "always"
-        await node.wait_edge(max(last, first["last"]) + 10)
+        await node.wait_edge(last + 10)
 
         # Check the reset state and that nothing of the old frames survived
         for name, reg in REGISTERS.items():
