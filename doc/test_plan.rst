@@ -230,6 +230,27 @@ Corner cases
    * - test_transmit_near_counter_span
      - sync periods within a few cycles of 2\ :sup:`18`, with tx_start delays
        and tx_ready toggling: inserted times and TX stamps stay exact
+   * - test_enable_cleared_before_first_byte
+     - enable cleared while a frame is offered and tx_ready is still low,
+       before and after tx_start, with the write ending one cycle before,
+       in and one cycle after the first valid cycle, and followed by a
+       cca_abort: the frame completes with its exact time or ends by the
+       abort, with no retry, stamp or radio error (C4)
+   * - test_back_to_back_shortest_template
+     - TMPL_LEN 3, frames of 2 to 22 bytes with every SFD in the cycle
+       after the previous last byte, sync frames among them: queue stamps
+       and overflow against the queue model, and the fitted points exactly
+       on their line (rate zero, network time exact, PHASE_ERR zero) (A1)
+   * - test_relock_step_with_periodic_compare
+     - relock steps of +3 s and −2 s while both compare channels run with a
+       period: fires exact up to the step and none after it, TIME_STEP,
+       both channels disarmed, exact fires after re-arming in the new time,
+       and the locking second point disarms them again (A4, C5)
+   * - test_reset_both_directions_first_cycle
+     - reset while a TX frame waits at the time field or is mid-payload and
+       an RX frame is mid-reception, then an APB write and an SFD in the
+       first cycle after it: reset values, no stamp, and an exact RX stamp
+       and TX frame afterwards
 
 Regression unit
 ---------------
