@@ -379,12 +379,84 @@ Each bench prints its coverage at the end of the run.
 Model checking
 --------------
 
-``make model`` runs two Murphi models with rumur, outside CI. The message
-model has three nodes, 3-bit sequences, one frame in flight per receiver
-and HOP_LIMIT 3, and checks one relay per sequence, strictly newer accepted
-sequences, a total acceptance table and deadlock freedom. The pipeline
-model follows one node cycle by cycle from point to applied fit and relay
-release, and checks that no stale point or fit is used. Their
-counterexamples led to the sequence continuation of a re-elected root, the
-relay drop on an out-of-sync fit, the relay memory and the timeout rule of
-the interface specification, and to the 8-bit point id.
+``make model`` runs the Murphi models with rumur, outside CI, on two
+threads (set ``MODEL_THREADS`` to change it). Each run must finish within
+five minutes.
+
+The message model (``model/flood_msgs.m``) has three nodes, 3-bit
+sequences, two syncs in a run, one frame in flight per receiver, one retry
+and HOP_LIMIT 3. Its air keeps the lateness bound of the interface
+specification: a node cannot time out while a copy of a sync that it heard
+at or before its last accepted sync is still in flight or waits to be sent
+at any node. It checks at most one relay per root and sequence at every
+node, strictly newer accepted sequences, a total acceptance table, deadlock
+freedom and that the network drains. ``make model`` runs it a second time
+with copies of the remembered root allowed to arrive however late while
+that root is remembered, and with one timeout, which checks the claim that
+the relay memory alone protects one root. The pipeline model
+(``model/fit_pipeline.m``) follows one node cycle by cycle from point to
+applied fit and relay release, and checks that no stale point or fit is
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - relay memory
+     - air
+     - states
+     - time
+     - result
+   * - flood_msgs
+     - newer only
+     - lateness bound, any number of timeouts
+     - 717,462
+     - 61 s
+     - pass
+   * - flood_msgs_late
+     - newer only
+     - late copies of the remembered root, one timeout
+     - 1,162,866
+     - 83 s
+     - pass
+   * - fit_pipeline
+     -
+     -
+     - 64,667
+     - 1 s
+     - pass
+   * - flood_msgs, by hand
+     - equality
+     - late copies of the remembered root, one timeout
+     - 849,759
+     - 47 s
+     - second relay of one root and sequence
+   * - flood_msgs, by hand
+     - equality
+     - lateness bound, any number of timeouts
+     - 761,026
+     - 60 s
+     - pass
+
+The two runs by hand set RELAY_MEMORY_NEWER to false. The first fails with
+the case that led to the newer-only relay memory: node 1 follows root 0,
+relays sequence 1 and then sequence 2, and times out (it is root-eligible,
+so it becomes root). A late copy of sequence 1, relayed by node 2, makes it
+adopt root 0 again and relay sequence 1 a second time. Node 2, which is not
+root-eligible, gives the same trace through a timeout to unsynced. The second shows that the lateness bound alone
+already excludes that case, so the newer-only memory is what keeps one root
+safe when a copy is later than the bound.
+
+The message model leaves out three syncs in a run (that run passed 16
+million states in four minutes without finishing), two frames in flight per
+receiver, enable and reset, and the root sync period, stagger and backoff
+times, which are free choices. The flood timer can expire up to one unit
+before ROOT_TIMEOUT units after the last accepted sync, while the model
+takes the timeout as at least ROOT_TIMEOUT. That difference is covered by
+the fit delay, because a relay is committed at least 4,003 cycles after
+its sync was first heard.
+
+The counterexamples of these models led to the sequence continuation of a
+re-elected root, the relay drop on an out-of-sync fit, the relay memory and
+its newer-only rule, the timing conditions of the interface specification,
+and to the 8-bit point id.

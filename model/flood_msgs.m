@@ -18,13 +18,15 @@
 -- one retry instead of MAX_RETRIES, HOP_LIMIT of 3, enable, reset, and the
 -- fit pipeline itself (fit_pipeline.m). Each receiver holds one frame in
 -- flight, so two frames never overtake each other at one receiver, and a
--- frame that meets a full receiver is lost.
+-- frame that meets a full receiver is lost. With three syncs the run under
+-- the lateness bound does not finish in five minutes.
 
 const
   NODES: 3;
   SEQ_MOD: 8;                  -- 3-bit sequence numbers
   SEQ_HALF: 4;
-  MAX_SYNCS: 3;                -- syncs issued by all roots in one run
+  MAX_SYNCS: 2;                -- syncs issued by all roots in one run
+  MAX_TIMEOUTS: 0;             -- follower timeouts in one run, 0 for any number
   QUEUE_DEPTH: 1;
   HOP_LIMIT: 3;
   PROMOTE_POINTS: 2;
@@ -34,7 +36,9 @@ const
   -- remembered sequence itself.
   RELAY_MEMORY_NEWER: true;
   -- Exempt copies of the remembered root from the lateness bound, so they
-  -- can arrive however late, as the specification claims the memory allows.
+  -- can arrive however late while that root is remembered, as the
+  -- specification claims the memory allows. A copy that was exempt at a
+  -- timeout and finds another root remembered is lost, as the bound says.
   LATE_REMEMBERED_ROOT: false;
   -- A new root continues from the newer of its own last sent sequence and
   -- the newest accepted one, so an earlier tenure of the same root ID
@@ -105,9 +109,11 @@ var
   node: array [node_t] of node_state_t;
   air: array [node_t] of queue_t;
   issued: ghost_t;
+  timeouts: 0..MAX_TIMEOUTS;
   relayed: array [node_t] of array [node_t] of array [seq_t] of boolean;
   heard: array [node_t] of array [ghost_t] of boolean;
   bounded: array [node_t] of array [ghost_t] of boolean;
+  overdue: array [node_t] of array [ghost_t] of boolean;
 
 function eligible(n: node_t): boolean;
 begin
@@ -152,6 +158,48 @@ begin
     endif;
   endfor;
   return true;
+end;
+
+-- A sync instance is live while a copy of it is in flight or waits to be sent
+function live(g: ghost_t): boolean;
+begin
+  for m: node_t do
+    for i: slot_t do
+      if air[m].valid[i] then
+        if air[m].frame[i].ghost = g then return true; endif;
+      endif;
+    endfor;
+    if node[m].relay = RELAY_WAIT then
+      if node[m].relay_frame.ghost = g then return true; endif;
+    endif;
+    if node[m].tx_busy then
+      if node[m].tx_frame.ghost = g then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Forget what nodes heard of instances that no copy is left of
+procedure collect();
+begin
+  for g: ghost_t do
+    if !live(g) then
+      for n: node_t do
+        heard[n][g] := false;
+        bounded[n][g] := false;
+        overdue[n][g] := false;
+      endfor;
+    endif;
+  endfor;
+end;
+
+-- Mark the live instances that a timeout of n leaves behind under the bound
+procedure pass_timeout(n: node_t);
+begin
+  for g: ghost_t do
+    if bounded[n][g] & live(g) then overdue[n][g] := true; endif;
+  endfor;
+  if MAX_TIMEOUTS > 0 then timeouts := timeouts + 1; endif;
 end;
 
 -- Refuse a relay that the relay memory covers
@@ -340,9 +388,11 @@ startstate "cold start"
     for g: ghost_t do
       heard[n][g] := false;
       bounded[n][g] := false;
+      overdue[n][g] := false;
     endfor;
   endfor;
   issued := 0;
+  timeouts := 0;
 endstartstate;
 
 ruleset n: node_t do
@@ -356,35 +406,41 @@ ruleset n: node_t do
     begin
       f := air[n].frame[i];
       remove_frame(n, i);
-      heard[n][f.ghost] := true;
 
-      if f.root = n then
-        -- drop and count
-      elsif node[n].role = UNSYNCED | f.root < node[n].root then
-        if node[n].role != UNSYNCED then new_epoch(n); endif;
-        node[n].role := FOLLOWER;
-        node[n].root := f.root;
-        accept(n, f);
-      elsif f.root > node[n].root then
-        -- drop and count
-      elsif node[n].role = ROOT then
-        error "root heard a frame of its own root ID from a follower";
-      elsif newer(f.seq, node[n].seq) then
-        if f.src = node[n].parent | f.hop <= node[n].parent_hop | node[n].parent_stale then
-          assert f.ghost > node[n].ghost "accepted sequence is not newer";
-          accept(n, f);
-        endif;
-      elsif f.seq = node[n].seq then
-        assert f.ghost = node[n].ghost "same wire sequence, different sync";
-        if f.hop < node[n].parent_hop then
-          node[n].parent := f.src;
-          node[n].parent_hop := f.hop;
-        endif;
-      elsif newer(node[n].seq, f.seq) | (f.seq + SEQ_MOD - node[n].seq) % SEQ_MOD = SEQ_HALF then
-        -- older, drop and count
+      if overdue[n][f.ghost] &
+         (isundefined(node[n].last_root) | f.root != node[n].last_root) then
+        -- past the bound, so this copy never arrives
       else
-        error "frame matches no row";
+        heard[n][f.ghost] := true;
+        if f.root = n then
+          -- drop and count
+        elsif node[n].role = UNSYNCED | f.root < node[n].root then
+          if node[n].role != UNSYNCED then new_epoch(n); endif;
+          node[n].role := FOLLOWER;
+          node[n].root := f.root;
+          accept(n, f);
+        elsif f.root > node[n].root then
+          -- drop and count
+        elsif node[n].role = ROOT then
+          error "root heard a frame of its own root ID from a follower";
+        elsif newer(f.seq, node[n].seq) then
+          if f.src = node[n].parent | f.hop <= node[n].parent_hop | node[n].parent_stale then
+            assert f.ghost > node[n].ghost "accepted sequence is not newer";
+            accept(n, f);
+          endif;
+        elsif f.seq = node[n].seq then
+          assert f.ghost = node[n].ghost "same wire sequence, different sync";
+          if f.hop < node[n].parent_hop then
+            node[n].parent := f.src;
+            node[n].parent_hop := f.hop;
+          endif;
+        elsif newer(node[n].seq, f.seq) | (f.seq + SEQ_MOD - node[n].seq) % SEQ_MOD = SEQ_HALF then
+          -- older, drop and count
+        else
+          error "frame matches no row";
+        endif;
       endif;
+      collect();
     endrule;
 
     rule "lose frame"
@@ -392,6 +448,7 @@ ruleset n: node_t do
     ==>
     begin
       remove_frame(n, i);
+      collect();
     endrule;
   endruleset;
 
@@ -401,6 +458,7 @@ ruleset n: node_t do
   ==>
   begin
     request_sync(n, (node[n].seq + 1) % SEQ_MOD);
+    collect();
   endrule;
 
   -- Parent stale after 1.5 sync periods
@@ -409,18 +467,22 @@ ruleset n: node_t do
   ==>
   begin
     node[n].parent_stale := true;
+    collect();
   endrule;
 
   -- Follower timeout
   rule "root timeout"
-    node[n].role = FOLLOWER & timeout_allowed(n)
+    node[n].role = FOLLOWER & (MAX_TIMEOUTS = 0 | timeouts < MAX_TIMEOUTS) &
+    timeout_allowed(n)
   ==>
   begin
+    pass_timeout(n);
     if eligible(n) then
       become_root(n, false);
     else
       become_unsynced(n);
     endif;
+    collect();
   endrule;
 
   -- Election from unsynced
@@ -429,6 +491,7 @@ ruleset n: node_t do
   ==>
   begin
     become_root(n, true);
+    collect();
   endrule;
 
   -- Promotion of a lower-ID follower
@@ -438,6 +501,7 @@ ruleset n: node_t do
   ==>
   begin
     become_root(n, false);
+    collect();
   endrule;
 
   -- Fit of the newest point applied, in or out of sync
@@ -457,6 +521,7 @@ ruleset n: node_t do
         endif;
       endif;
       undefine node[n].fit_ghost;
+      collect();
     endrule;
   endruleset;
 
@@ -470,6 +535,7 @@ ruleset n: node_t do
       drop_relay(n);
     endif;
     undefine node[n].fit_ghost;
+    collect();
   endrule;
 
   rule "backoff expired"
@@ -477,6 +543,7 @@ ruleset n: node_t do
   ==>
   begin
     node[n].relay_backoff := true;
+    collect();
   endrule;
 
   -- Release a relay or root sync to the transmitter
@@ -498,6 +565,7 @@ ruleset n: node_t do
       node[n].last_seq := node[n].relay_frame.seq;
     endif;
     drop_relay(n);
+    collect();
   endrule;
 
   rule "tx done"
@@ -515,6 +583,7 @@ ruleset n: node_t do
     node[n].tx_retry_ok := false;
     node[n].tx_retries := 0;
     node[n].tx_is_sync := false;
+    collect();
   endrule;
 
   rule "cca abort"
@@ -535,6 +604,7 @@ ruleset n: node_t do
     node[n].tx_retry_ok := false;
     node[n].tx_retries := 0;
     node[n].tx_is_sync := false;
+    collect();
   endrule;
 
 endruleset;
@@ -548,6 +618,7 @@ rule "idle"
   endforall
 ==>
 begin
+  collect();
 endrule;
 
 invariant "one root ID per root"

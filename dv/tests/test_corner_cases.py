@@ -56,16 +56,16 @@ ROOT_BACKOFF = (8, 2, 3)
 QUIET_PERIODS = 5
 PHASE_ALARM = 80
 TICKS_PER_SECOND = 80_000_000
-IDLE_PERIOD = 600_000
+IDLE_PERIOD = 2344 * 256
 IDLE_MINIMUM = (1 << 18) + 10_000
 IDLE_TX_LATENCY = 30 * 64 + 17
 SLEW_SETTINGS = ((12, 0xFFFF), (4, 0x0100))
 SLEW_ERRORS = (("+2^24", 1 << 24), ("-2^24", -(1 << 24)), ("+2^30", 1 << 30))
-# TX latency, SYNC_PERIOD - 2^18, and tx_start delays (None for random ones). The last
-# setting offers the second frame 21 cycles before the first frame's capture plus 2^18
-# and holds its tx_start until 45 cycles after the offer.
-SPAN_SETTINGS = ((30 * 64 + 17, -40, None), (5 * 64 + 3, 0, None), (30 * 64 + 17, 25, None),
-                 (30 * 64 + 17, 10, (1, 45, 1)))
+# TX latency, SYNC_PERIOD - 2^18 in whole 256-tick units, and tx_start delays (None for
+# random ones). The last setting offers the second frame 31 cycles before the first
+# frame's capture plus 2^18 and holds its tx_start until 45 cycles after the offer.
+SPAN_SETTINGS = ((30 * 64 + 17, -256, None), (5 * 64 + 3, 0, None), (30 * 64 + 17, 256, None),
+                 (30 * 64 + 17, 0, (1, 45, 1)))
 SPAN_FRAMES = 3
 SPAN_MAX_START_DELAY = 50
 OFFER_PERIOD = 5000
@@ -82,11 +82,14 @@ async def start_node(dut, seed, ppm, watchdog_cycles):
 
 
 async def read_counters(node):
-    values = {}
-    for name in ("SYNC_ACCEPT", "SYNC_DROP", "FIT_DROP", "FCS_ERROR", "TX_DONE", "CCA_ABORT",
-                 "RADIO_ERROR"):
-        values[name] = await node.read_field(name)
-    return values
+    """Host counts of the event bits since the last clear_counts."""
+    return dict(await node.event_counts())
+
+
+async def clear_counts(node):
+    """Count every pending event, then restart the host counts from zero."""
+    await node.event_counts()
+    node.events.reset()
 
 
 class TxWatch:
@@ -212,8 +215,7 @@ async def tx_with_template(node, template, watch):
     assert await node.read("RATE") == 0, "rate not zero before the root run"
     sent = len(node.radio.frames)
     await clear_irq(node)
-    await node.write("CNT1", 0)
-    await node.write("CNT3", 0)
+    await clear_counts(node)
     start = node.last_edge()
     await node.enable(root_eligible=True)
 
@@ -249,6 +251,7 @@ async def tx_with_template(node, template, watch):
 async def test_template_length_limits(dut):
     """TMPL_LEN 0, 2 and 17 send and accept no sync frame, 3 and 16 do."""
     env, node = await start_node(dut, 301, 23.0, watchdog_cycles=1_000_000)
+    node.count_events()
     rng = random.Random(301)
     watch = TxWatch(node)
     await node.configure(node_id=NODE_ID, tx_latency=TX_LATENCY, rx_latency=RX_LATENCY, hop_comp=HOP_COMP,
@@ -412,6 +415,7 @@ class RxTraffic:
 async def test_long_idle_after_transmission(dut):
     """A root stays idle for over 2^18 cycles of RX traffic after one sync, then sends the next."""
     env, node = await start_node(dut, 303, 45.0, watchdog_cycles=1_500_000)
+    node.count_events()
     rng = random.Random(303)
     await node.configure(node_id=NODE_ID, template=Template.default(), tx_latency=IDLE_TX_LATENCY,
                          rx_latency=RX_LATENCY, hop_comp=HOP_COMP, sync_period=IDLE_PERIOD,
@@ -542,7 +546,7 @@ async def span_run(env, node, rng, tx_latency, period, planned=None):
     """Run a root for SPAN_FRAMES syncs with random tx_start delays and check every frame and stamp."""
     await node.disable()
     await node.configure(tx_latency=tx_latency, sync_period=period)
-    await node.write("CNT1", 0)
+    await clear_counts(node)
     snap = await node.snapshot()
     node.radio.plans.clear()
 
@@ -602,6 +606,7 @@ async def test_transmit_near_counter_span(dut):
     settings = [(latency, (1 << 18) + delta, planned) for latency, delta, planned in SPAN_SETTINGS]
     cycles = len(settings) * ((SPAN_FRAMES - 1) * (1 << 18) + 30_000)
     env, node = await start_node(dut, 305, -17.0, watchdog_cycles=cycles)
+    node.count_events()
     rng = random.Random(305)
     node.radio.ready_mode = "toggle"
     await node.configure(node_id=NODE_ID, template=Template.default(), hop_comp=HOP_COMP, root_timeout=ROOT_TIMEOUT,
@@ -621,12 +626,13 @@ async def test_tx_ready_long_stall(dut):
     tx_latency = 30 * 64 + 17
     period = 3 << 18
     env, node = await start_node(dut, 307, 23.0, watchdog_cycles=period + (1 << 18) + 80_000)
+    node.count_events()
     await node.configure(node_id=NODE_ID, template=Template.default(), hop_comp=HOP_COMP, root_timeout=ROOT_TIMEOUT,
                          backoff=ROOT_BACKOFF)
     await plain_timebase(node)
     await node.disable()
     await node.configure(tx_latency=tx_latency, sync_period=period)
-    await node.write("CNT1", 0)
+    await clear_counts(node)
     snap = await node.snapshot()
     node.radio.plans.clear()
     node.radio.plan(AttemptPlan(start_delay=3))
@@ -1022,8 +1028,8 @@ async def test_reset_both_directions_first_cycle(dut):
 
         release = await node.reset(on_release=on_release)
         assert last > release + 1, f"{phase}: RX frame ended before the reset was released"
-        _, error = await node.apb_direct(REGISTERS["NODE_ID"].offset, write=True, data=0x0123)
-        node.model.write("NODE_ID", 0x0123)
+        _, error = await node.apb_direct(REGISTERS["CTRL"].offset, write=True, data=place("NODE_ID", 0x0123))
+        node.model.write("CTRL", place("NODE_ID", 0x0123))
         assert not error, f"{phase}: PSLVERR on the first-cycle write"
         assert await node.read("NODE_ID") == 0x0123, f"{phase}: first-cycle NODE_ID write lost"
         node.radio.ready_mode = "always"
@@ -1031,10 +1037,11 @@ async def test_reset_both_directions_first_cycle(dut):
 
         # Check the reset state and that nothing of the old frames survived
         for name, reg in REGISTERS.items():
-            if name in ("NT_LO", "NT_HI", "LOCAL_LO", "LOCAL_HI", "NODE_ID") or reg.access == "WO":
+            if name in ("NT_LO", "NT_HI", "LOCAL_LO", "LOCAL_HI") or reg.access == "WO":
                 continue
             value = await node.read(name)
-            assert value == reg.reset, f"{phase}: {name} reads {value:#x} after the reset"
+            wanted = place("NODE_ID", 0x0123) if name == "CTRL" else reg.reset
+            assert value == wanted, f"{phase}: {name} reads {value:#x} after the reset, expected {wanted:#x}"
         snap = await node.snapshot()
         assert snap.local == (snap.edge - release - 1) & LOCAL_MASK, (
             f"{phase}: local {snap.local} at edge {snap.edge}, released at {release}")
