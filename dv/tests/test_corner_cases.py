@@ -33,7 +33,6 @@ from test_collision_cases import (  # noqa: E402
     RX_LATENCY,
     Probe,
     Sender,
-    access_at,
     arm_channel,
     clear_irq,
     configure_follower,
@@ -79,6 +78,16 @@ async def start_node(dut, seed, ppm, watchdog_cycles):
     await env.start()
     dut._log.info("seed %d, clock at %+.1f ppm", seed, ppm)
     return env, env.nodes[0]
+
+
+async def access_at(node, edge, name, write=False, data=0):
+    """One APB access whose access phase ends at `edge`; returns the read data."""
+    await node.wait_edge(edge - 2)
+    if write:
+        node.model.write(name, data)
+    value, error = await node.apb_direct(REGISTERS[name].offset, write=write, data=data)
+    assert not error, f"PSLVERR on {name}"
+    return value
 
 
 async def read_counters(node):
