@@ -282,8 +282,9 @@ Corner cases
      - the radio holds tx_ready low for more than 2\ :sup:`18` cycles after
        the capture, and the inserted time and TX stamp stay exact
    * - test_transmit_near_counter_span
-     - sync periods within a few cycles of 2\ :sup:`18`, with tx_start delays
-       and tx_ready toggling: inserted times and TX stamps stay exact
+     - sync periods of 2\ :sup:`18` and 2\ :sup:`18` ± 256 ticks, with
+       tx_start delays and tx_ready toggling: inserted times and TX stamps
+       stay exact
    * - test_enable_cleared_before_first_byte
      - enable cleared while a frame is offered and tx_ready is still low,
        before and after tx_start, with the write ending one cycle before,
