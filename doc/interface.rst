@@ -504,7 +504,8 @@ frame.
 
 The parent is stale once the flood timer, started at the last accepted or
 adopted sync, has counted 2 × SYNC_PERIOD unit boundaries (see Flood
-timers). A parent never becomes stale while SYNC_PERIOD is 2\ :sup:`23` or
+timers). A received sync is classified in the second cycle after its last
+byte, and the parent-stale test uses the timer of that cycle. A parent never becomes stale while SYNC_PERIOD is 2\ :sup:`23` or
 more, because the timer saturates at 2\ :sup:`24` − 1. An accepted or
 adopted sync raises SYNC_ACCEPT, updates LAST_HOP and LAST_CORR, and starts
 the timer. Frames dropped and counted increment SYNC_DROP, and so does a
@@ -532,7 +533,7 @@ ROOT_TIMEOUT otherwise. It saturates at 2\ :sup:`24` − 1 units. The timer
 is started in these cycles:
 
 * the last cycle of the start-up after enable is set;
-* the cycle in which a sync is accepted or adopted, which is the third
+* the cycle in which a sync is accepted or adopted, which is the second
   cycle after the last byte of its frame;
 * the cycle of a role change by timeout, election or promotion;
 * the cycle of every root sync request.
@@ -609,13 +610,14 @@ clearing enable), or if it has been reset. To keep at most one relay per
 sequence in these cases, you must ensure both of the following:
 
 * every copy of a sync frame that reaches a node ends within ROOT_TIMEOUT
-  units after the end of the first copy of the same root and sequence that
-  reached it;
+  − 1 units after the end of the first copy of the same root and sequence
+  that reached it;
 * a node is kept disabled for at least ROOT_TIMEOUT units after its enable
   is cleared and after a reset.
 
-A timeout to unsynced comes at least ROOT_TIMEOUT units after the node's
-last accepted sync, so the first condition covers it. Note that a root
+A timeout to unsynced comes more than ROOT_TIMEOUT − 1 units after the
+node's last accepted sync, because the timer counts whole unit boundaries,
+so the first condition covers it. Note that a root
 that restarts from reset begins again at sequence 1. A node that
 relayed a newer sequence of that root still follows it and takes its
 points, but relays none of its syncs until their sequence is newer than the
@@ -625,8 +627,10 @@ another root.
 A CCA abort retries the same frame after a new backoff counted from the
 abort. A relay retry waits again for in-sync status, and a root sync retry
 waits only for its backoff. After MAX_RETRIES retries the frame is dropped
-and TX_FAIL is raised. At most one relay per sequence completes. A released
-request raises ``tsu_radio_tx_valid`` three cycles later.
+and TX_FAIL is raised. At most one relay per sequence completes. A root
+sync raises ``tsu_radio_tx_valid`` two cycles after its request. A released
+relay, and a released retry of either kind, raises it three cycles after
+the release.
 
 The LFSR is 16 bits with the polynomial x\ :sup:`16` + x\ :sup:`14` +
 x\ :sup:`13` + x\ :sup:`11` + 1. One step shifts it left and feeds bits 15,

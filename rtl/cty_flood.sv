@@ -14,6 +14,7 @@ module cty_flood
     input  sync_rx_t               stamp_flood_sync,
     output logic     [EPOCH_W-1:0] flood_all_epoch,
     output logic                   flood_timebase_root,
+    output logic                   flood_timebase_new_epoch,
     output point_t                 flood_regress_point,
 
     // Fit outcomes and timebase state
@@ -79,6 +80,7 @@ module cty_flood
   logic          [       NODE_ID_W-1:0] parent_q;
   logic          [           HOP_W-1:0] parent_hop_q;
   logic          [         EPOCH_W-1:0] epoch_q;
+  logic                                 new_epoch_q;
   logic          [      POINT_ID_W-1:0] point_id_q;
   logic          [        ACCEPT_W-1:0] accepted_q;
   logic          [           HOP_W-1:0] last_hop_q;
@@ -424,16 +426,18 @@ module cty_flood
   // Role, prescaler and start-up
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q   <= 1'b0;
-      role_q     <= ROLE_UNSYNCED;
-      prescale_q <= '0;
-      start_q    <= '0;
-      events_q   <= '0;
+      enable_q    <= 1'b0;
+      role_q      <= ROLE_UNSYNCED;
+      prescale_q  <= '0;
+      start_q     <= '0;
+      events_q    <= '0;
+      new_epoch_q <= 1'b0;
     end else begin
-      enable_q   <= regs_flood_enable;
-      role_q     <= role_d;
-      prescale_q <= prescale_q + 1'b1;
-      events_q   <= events_d;
+      enable_q    <= regs_flood_enable;
+      role_q      <= role_d;
+      new_epoch_q <= epoch_step;
+      prescale_q  <= prescale_q + 1'b1;
+      events_q    <= events_d;
       if (!regs_flood_enable) begin
         start_q <= '0;
       end else if (enable_rise) begin
@@ -633,6 +637,7 @@ module cty_flood
   // Outputs
   assign flood_all_epoch = epoch_q;
   assign flood_timebase_root = role_q == ROLE_ROOT;
+  assign flood_timebase_new_epoch = new_epoch_q;
 
   assign flood_regress_point.valid = point_valid_q;
   assign flood_regress_point.epoch = epoch_q;

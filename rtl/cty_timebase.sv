@@ -15,6 +15,7 @@ module cty_timebase
     input fit_t                        regress_timebase_fit,
     input logic          [EPOCH_W-1:0] flood_timebase_epoch,
     input logic                        flood_timebase_root,
+    input logic                        flood_timebase_new_epoch,
 
     output local_t           timebase_all_local,
     output air_time_t        timebase_stamp_network_time,
@@ -90,6 +91,8 @@ module cty_timebase
   logic             [     DELAY_W-1:0]                   pend_delay_d;
   logic                                                  pend_due_q;
   logic                                                  pend_stale;
+  logic                                                  pend_current_q;
+  logic                                                  pend_current_d;
   logic                                                  apply;
   logic                                                  step;
 
@@ -162,7 +165,17 @@ module cty_timebase
   end
 
   // Pending fit
-  assign pend_stale = pend_q.epoch != flood_timebase_epoch;
+  // Compare the epoch when the fit arrives and clear the match on the epoch
+  // step, so the apply cycle sees flops only and the epoch compare stays off
+  // the network-time adder.
+  always_comb begin
+    pend_current_d = pend_current_q && !flood_timebase_new_epoch;
+    if (regress_timebase_fit.valid) begin
+      pend_current_d = regress_timebase_fit.epoch == flood_timebase_epoch;
+    end
+  end
+
+  assign pend_stale = !pend_current_q || flood_timebase_new_epoch;
   assign apply = pend_valid_q && !pend_stale && pend_due_q;
   assign step = apply && !locked_q;
 
@@ -192,12 +205,14 @@ module cty_timebase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid_q <= 1'b0;
+      pend_current_q <= 1'b0;
       pend_delay_q <= '0;
-      pend_due_q   <= 1'b0;
+      pend_due_q <= 1'b0;
     end else begin
       pend_valid_q <= pend_valid_d;
+      pend_current_q <= pend_current_d;
       pend_delay_q <= pend_delay_d;
-      pend_due_q   <= pend_delay_d == '0;
+      pend_due_q <= pend_delay_d == '0;
     end
   end
 

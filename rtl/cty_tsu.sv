@@ -64,6 +64,7 @@ module cty_tsu
 
   logic             [ EPOCH_W-1:0] flood_epoch;
   logic                            flood_timebase_root;
+  logic                            flood_timebase_new_epoch;
   point_t                          flood_regress_point;
   logic                            flood_txins_req_valid;
   tx_req_t                         flood_txins_req;
@@ -126,6 +127,7 @@ module cty_tsu
       .regress_timebase_fit       (regress_timebase_fit),
       .flood_timebase_epoch       (flood_epoch),
       .flood_timebase_root        (flood_timebase_root),
+      .flood_timebase_new_epoch   (flood_timebase_new_epoch),
       .timebase_all_local         (timebase_local),
       .timebase_stamp_network_time(timebase_stamp_network_time),
       .timebase_flood_fit         (timebase_flood_fit),
@@ -172,23 +174,24 @@ module cty_tsu
 
   // Flood protocol
   cty_flood u_flood (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .regs_flood_enable    (regs_enable),
-      .regs_flood_cfg       (regs_flood_cfg),
-      .stamp_flood_sync     (stamp_flood_sync),
-      .flood_all_epoch      (flood_epoch),
-      .flood_timebase_root  (flood_timebase_root),
-      .flood_regress_point  (flood_regress_point),
-      .regress_flood_fit    (regress_fit_event),
-      .timebase_flood_fit   (timebase_flood_fit),
-      .timebase_flood_state (timebase_flood_state),
-      .flood_txins_req_valid(flood_txins_req_valid),
-      .flood_txins_req      (flood_txins_req),
-      .txins_flood_req_ready(txins_flood_req_ready),
-      .txins_flood_state    (txins_state),
-      .flood_regs_status    (flood_regs_status),
-      .flood_regs_events    (flood_regs_events)
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .regs_flood_enable       (regs_enable),
+      .regs_flood_cfg          (regs_flood_cfg),
+      .stamp_flood_sync        (stamp_flood_sync),
+      .flood_all_epoch         (flood_epoch),
+      .flood_timebase_root     (flood_timebase_root),
+      .flood_timebase_new_epoch(flood_timebase_new_epoch),
+      .flood_regress_point     (flood_regress_point),
+      .regress_flood_fit       (regress_fit_event),
+      .timebase_flood_fit      (timebase_flood_fit),
+      .timebase_flood_state    (timebase_flood_state),
+      .flood_txins_req_valid   (flood_txins_req_valid),
+      .flood_txins_req         (flood_txins_req),
+      .txins_flood_req_ready   (txins_flood_req_ready),
+      .txins_flood_state       (txins_state),
+      .flood_regs_status       (flood_regs_status),
+      .flood_regs_events       (flood_regs_events)
   );
 
   // TX frame builder

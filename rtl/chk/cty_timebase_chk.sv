@@ -10,6 +10,9 @@ module cty_timebase_chk
     input logic                 locked,
     input logic                 apply,
     input logic                 step,
+    input logic                 pend_valid,
+    input logic   [EPOCH_W-1:0] pend_epoch,
+    input logic   [EPOCH_W-1:0] epoch,
     input logic                 fit_valid,
     input local_t               fit_apply_at,
     input logic   [PULSE_W-1:0] pulse_width,
@@ -95,6 +98,18 @@ module cty_timebase_chk
   assert property (@(posedge clk) reset_seen && !rst_n |-> !event_lock && !event_alarm && !event_step
       && event_fire == '0 && !fit_applied && !fit_dropped && !pulse);
 
+  // Apply only a fit of the current epoch
+  a_apply_current_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      apply |-> pend_valid && pend_epoch == epoch);
+
+  // Drop a pending fit in the first cycle of a new epoch
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pend_valid && pend_epoch != epoch |=> !pend_valid || $past(
+      fit_valid
+  ));
+
 endmodule
 
 bind cty_timebase cty_timebase_chk u_timebase_chk (
@@ -105,6 +120,9 @@ bind cty_timebase cty_timebase_chk u_timebase_chk (
     .locked      (locked_q),
     .apply       (apply),
     .step        (step),
+    .pend_valid  (pend_valid_q),
+    .pend_epoch  (pend_q.epoch),
+    .epoch       (flood_timebase_epoch),
     .fit_valid   (regress_timebase_fit.valid),
     .fit_apply_at(regress_timebase_fit.apply_at),
     .pulse_width (regs_timebase_cfg.pulse_width),
