@@ -234,16 +234,9 @@ module cty_timebase
   );
 
   // Phase error of the apply cycle
-  always_comb begin
-    logic [NT_W-1:0] target_wide;
-    logic borrow;
-    target_wide = {pend_q.target, TARGET_PAD'(0)};
-    borrow = 1'b1;
-    for (int i = 0; i < NT_W; i++) begin
-      error[i] = target_wide[i] ^ !nt_q[i] ^ borrow;
-      borrow   = (target_wide[i] & !nt_q[i]) | (borrow & (target_wide[i] ^ !nt_q[i]));
-    end
-  end
+  // Leave this one subtraction to the lookahead adder of synthesis, because
+  // an 88-bit ripple from the network time misses the cycle.
+  assign error = {pend_q.target, TARGET_PAD'(0)} - nt_q;
 
   // Find the upper bits that are all ones or all zeros, nested for the three range tests.
   // The sign comes last out of the borrow chain, so the tests avoid fanning it out.
