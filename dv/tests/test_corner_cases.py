@@ -13,7 +13,7 @@ from cocotb.triggers import Timer  # noqa: E402
 from fractions import Fraction  # noqa: E402
 
 from dv.model.crc import fcs_ok  # noqa: E402
-from dv.model.flood import APPLY_LATENCY, NT_FRAC_BITS, compare_fires  # noqa: E402
+from dv.model.flood import APPLY_LATENCY, NT_FRAC_BITS, START_UP_STEPS, compare_fires  # noqa: E402
 from dv.model.frames import PAYLOAD_BYTES, SyncFields, Template, air_bytes, build_sync_psdu, with_fcs  # noqa: E402
 from dv.model.regmap import FIELDS, REGISTERS, ROLE_FOLLOWER, ROLE_ROOT, ROLE_UNSYNCED, irq_mask, place  # noqa: E402
 from dv.model.stampq import StampQueue  # noqa: E402
@@ -834,6 +834,8 @@ async def test_back_to_back_shortest_template(dut):
     await node.configure(template=template)
     snap = await node.snapshot()
     await node.enable()
+    # Wait out the start-up after enable, which ignores syncs
+    await node.wait_edge(node.last_edge() + START_UP_STEPS + 1)
     await clear_events(node)
     offset = ticks16(Fraction(-31_337, 8)) + 0x1234
     sequence = 0x7FF0
