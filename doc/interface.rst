@@ -511,9 +511,9 @@ adopted sync raises SYNC_ACCEPT, updates LAST_HOP and LAST_CORR, and starts
 the timer. Frames dropped and counted increment SYNC_DROP, and so does a
 good sync frame whose stamp was no longer in the queue. A frame from
 another sender with a newer sequence is dropped without a count, and a
-frame with hop at or above HOP_LIMIT is ignored without a count. Sync
-frames that arrive during the start-up after enable is set are ignored
-without a count. ROOT_ID keeps the last root while the node is unsynced.
+frame with hop at or above HOP_LIMIT is ignored without a count. A sync
+frame whose classification cycle falls within the start-up after enable
+is set is ignored without a count. ROOT_ID keeps the last root while the node is unsynced.
 
 Flood timers
 ~~~~~~~~~~~~
@@ -526,9 +526,12 @@ not. A preset of the local counter does not change it, so it equals bits
 prescaler reads 255 is a unit boundary.
 
 The flood timer is started in a cycle c and counts the unit boundaries in
-the cycles after c. With a limit of N units it expires in the cycle after
+the cycles after c. It is expired in every cycle in which its count is at
+least its limit, so with a limit of N units it expires in the cycle after
 the Nth of these boundaries, or in cycle c + 1 when N is 0, and it stays
-expired until it is started again. Its limit is SYNC_PERIOD at the root and
+expired until it is started again. A limit lowered below the count by a
+register write makes the timer expire in the cycle after the write's
+access phase. Its limit is SYNC_PERIOD at the root and
 ROOT_TIMEOUT otherwise. It saturates at 2\ :sup:`24` − 1 units. The timer
 is started in these cycles:
 
@@ -559,8 +562,9 @@ Timeouts, election and promotion
   max(1, BACKOFF_UNIT), where d is the cycle in which its timer expires and
   k is its latest stagger draw masked to BACKOFF_EXP bits. The timer was
   started at the end of the start-up or in the cycle in which the node
-  timed out to unsynced. Two nodes that elect themselves at once are
-  settled by the lower-ID rule.
+  timed out to unsynced. A node that is made root-eligible after that
+  cycle becomes root in the cycle after the CTRL write's access phase. Two
+  nodes that elect themselves at once are settled by the lower-ID rule.
 * A root-eligible follower whose node ID is lower than the root's promotes
   itself to root once it is in sync and has accepted eight points from that
   root, counting the point with which the root was adopted.
@@ -577,7 +581,7 @@ The root requests a sync in the cycle in which it becomes root and then in
 every cycle in which its timer expires, with the next sequence, hop 0 and
 no backoff. Each request starts the timer, and expiry follows a unit
 boundary, so every request after the first comes exactly SYNC_PERIOD × 256
-ticks after the one before (one tick while SYNC_PERIOD is 0). A sync not yet
+ticks after the one before. Program SYNC_PERIOD to at least 1. A sync not yet
 sent when the next one is requested is replaced by it.
 
 An accepted or adopted sync schedules a relay with the frame's hop + 1 and
@@ -621,11 +625,16 @@ so the first condition covers it. Note that a root
 that restarts from reset begins again at sequence 1. A node that
 relayed a newer sequence of that root still follows it and takes its
 points, but relays none of its syncs until their sequence is newer than the
-remembered one (at most 32,767 sync periods) or until it commits a relay of
+remembered one (at most 32,769 sync periods) or until it commits a relay of
 another root.
 
 A CCA abort retries the same frame after a new backoff counted from the
-abort. A relay retry waits again for in-sync status, and a root sync retry
+abort. A committed frame gets no retry once its send slot has been replaced
+or dropped, that is after a newer accepted sync, a new epoch (an adopted
+root, a timeout, a demotion or enable cleared) or a dropped fit, and this
+holds when that event falls in the cycle of the abort. A node that stops
+being root therefore never retries its own root sync, and at most one LFSR
+draw is taken in any cycle. A relay retry waits again for in-sync status, and a root sync retry
 waits only for its backoff. After MAX_RETRIES retries the frame is dropped
 and TX_FAIL is raised. At most one relay per sequence completes. A root
 sync raises ``tsu_radio_tx_valid`` two cycles after its request. A released
@@ -1234,9 +1243,11 @@ set again leaves it set. An IRQ_ENABLE write takes effect on
 ``tsu_host_irq`` in the cycle after its access phase.
 
 The block keeps no event counters. Every event that this specification
-says is counted sets its bit below instead, so you count events by
-enabling the bit and clearing it in the interrupt handler. A bit records
-that at least one such event happened since it was last cleared.
+says is counted sets its bit below instead. A bit records that at least
+one such event happened since it was last cleared, so two events that
+come before your handler clears the bit are seen as one. Back-to-back
+frames can raise FCS_ERROR or SYNC_DROP about 24 cycles apart, so a
+handler that counts these bits gives a lower bound.
 
 .. list-table::
    :header-rows: 1
@@ -1296,8 +1307,12 @@ that at least one such event happened since it was last cleared.
 Enable
 ------
 
-Setting CTRL.ENABLE starts the node unsynced and seeds the LFSR. Clearing
-it (which increments the epoch even if the node was already unsynced):
+Enable is set, or cleared, only by a CTRL write that changes
+CTRL.ENABLE. A CTRL write that leaves it as it was, such as a relock or a
+change of ROOT_ELIGIBLE while enabled, starts no start-up and ends no
+epoch. Setting CTRL.ENABLE starts the node unsynced and seeds the LFSR.
+Clearing it (which increments the epoch even if the node was already
+unsynced):
 
 * makes the node unsynced with a new epoch, which flushes the table, drops
   any pending fit and cancels a pending relay or sync;
