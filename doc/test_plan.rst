@@ -37,8 +37,10 @@ Benches
    * - ``dv/model/test_model.py``
      - none
      - self-checks of the reference model (CRC, frames, queue, flood
-       timer boundaries, start-up staggers against the spread that the
-       specification states, relay memory)
+       timer boundaries, the classification cycle and the TX request
+       latencies, start-up staggers against the spread that the
+       specification states, relay memory, the late-copy bound against the
+       earliest timeout)
 
 Every node runs on its own cocotb clock, offset by up to 200 ppm and
 started at a random phase, at 1 fs resolution. The air model turns a TX SFD
@@ -178,10 +180,10 @@ Network and accuracy
      - one sequence from two senders gives one point and one relay, and
        the parent moves to the lower hop
    * - test_acceptance_table
-     - election of a lone node, its first sync exactly at the model's
-       election and the next at the model's timer expiry, then every row of
-       the acceptance table, with a worse sender dropped before and accepted
-       after the model's stale instant
+     - election of a lone node, its first sync offered exactly two cycles
+       after the model's election and the next two cycles after the model's
+       timer expiry, then every row of the acceptance table, with a worse
+       sender dropped before and accepted after the model's stale instant
    * - test_no_repeat_after_timeout
      - a node that loses and regains its root never relays one sequence
        twice
@@ -222,7 +224,9 @@ Network and accuracy
    * - test_retry_waits_for_sync
      - a relay retry waits for in-sync status again, a root sync retry
        only for its backoff, and a re-elected root continues its sequence
-       (M1)
+       (M1). Every released relay and retry is offered exactly three cycles
+       after its model release, and the root sync two cycles after its
+       request
    * - test_faults_in_network
      - FCS corruption and loss on the air, every counter against the model
    * - test_sibling_relays_apart
@@ -230,23 +234,28 @@ Network and accuracy
        starts at the applied fit (M5)
    * - test_newer_sequence_during_relay
      - a newer sequence during a relay's backoff replaces it, during its
-       transmission it follows the committed frame
+       transmission it follows the committed frame. Relays released while
+       no frame is committed are offered exactly three cycles after their
+       model release
    * - test_late_copy_after_timeout
      - a node relays sequences 2 and 3, times out to unsynced at the
        model's cycle, then adopts late copies of 2 and 3 without relaying
-       them and relays 4 once
+       them and relays 4 once, each relay offered exactly three cycles after
+       its model release
    * - test_cold_start_shared_low_bits
      - IDs 0x0101, 0x0201 and 0x0301 draw different start-up staggers, the
-       first sync leaves exactly at the model's election, and one root
-       results with no collided sync
+       first sync is offered exactly two cycles after the model's election,
+       and one root results with no collided sync
    * - test_stale_parent_boundary
-     - a worse sender decided one cycle before the model's stale instant
-       is dropped, with the timer started on a unit boundary, and one
-       decided in the first stale cycle is accepted
+     - a worse sender classified one cycle before the model's stale
+       instant is dropped, with the timer started on a unit boundary, and
+       one classified in the first stale cycle is accepted. Every sync is
+       classified, and the timer of an accepted one started, in the second
+       cycle after its last byte
    * - test_sibling_draw_pairs
      - two siblings relay 46 sequences whose backoff draws take every pair
-       of different values at BACKOFF_EXP 3: each relay leaves exactly at
-       its model release, and no pair leaves in one cycle
+       of different values at BACKOFF_EXP 3: each relay is offered exactly
+       three cycles after its model release, and no pair leaves in one cycle
 
 Requests that meet, interrupts and resets
 -----------------------------------------

@@ -3,7 +3,15 @@
 from dataclasses import dataclass
 from enum import Enum, IntEnum
 
-from .timing import LOCAL_BITS, modular_diff
+from .timing import (  # noqa: F401
+    CLASSIFY_DELAY,
+    LOCAL_BITS,
+    RELEASE_TO_VALID,
+    ROOT_SYNC_TO_VALID,
+    classify_cycle,
+    first_valid,
+    modular_diff,
+)
 
 LOCAL_MOD = 1 << LOCAL_BITS
 SEQ_MOD = 1 << 16
@@ -90,6 +98,11 @@ def timer_expiry(start, units, origin=0):
     return first + UNIT_TICKS * (units - 1) + 1
 
 
+def late_copy_bound(timeout_units):
+    """Ticks by which a copy may end after the end of the first copy, ROOT_TIMEOUT - 1 units."""
+    return max(0, timeout_units - 1) * UNIT_TICKS
+
+
 def frame_ticks(template_length, tx_latency=0):
     """Cycles a sync frame occupies when the radio takes one byte per cycle."""
     return 1 + template_length + 19 + tx_latency // 64 + 1
@@ -137,12 +150,12 @@ class FloodConfig:
     def copy_spread(self, frame_duration, stages=2):
         """Latest end of a copy after the first copy, for copies at most stages relays apart."""
         window = (1 << self.backoff_exp) * self.unit()
-        stage = APPLY_LATENCY + 3 + (self.max_retries + 1) * (window + frame_duration)
+        stage = APPLY_LATENCY + RELEASE_TO_VALID + (self.max_retries + 1) * (window + frame_duration)
         return stages * stage
 
     def copy_rule_holds(self, frame_duration, stages=2):
-        """Every copy of a sync ends within ROOT_TIMEOUT units of the first copy."""
-        return self.copy_spread(frame_duration, stages) < self.root_timeout - UNIT_TICKS
+        """Every copy of a sync ends within ROOT_TIMEOUT - 1 units of the first copy."""
+        return self.copy_spread(frame_duration, stages) <= late_copy_bound(self.timeout_units())
 
 
 @dataclass
@@ -457,6 +470,10 @@ class FloodNode:
         if frame.seq == self.seq:
             return Row.SAME_SEQUENCE
         return Row.OLDER_SEQUENCE
+
+    def receive_frame(self, last_byte, frame):
+        """Decide one good sync frame whose last PSDU byte came at local time last_byte."""
+        return self.receive(classify_cycle(last_byte), frame, last_byte=last_byte)
 
     def receive(self, now, frame, last_byte=None):
         """Decide one good sync frame; now is the local time of the decision."""

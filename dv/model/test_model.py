@@ -6,6 +6,9 @@ from collections import Counter
 from dv.model.crc import crc16, fcs_bytes, fcs_ok
 from dv.model.flood import (
     APPLY_LATENCY,
+    CLASSIFY_DELAY,
+    RELEASE_TO_VALID,
+    ROOT_SYNC_TO_VALID,
     START_UP_STEPS,
     UNIT_TICKS,
     FloodConfig,
@@ -15,6 +18,8 @@ from dv.model.flood import (
     Row,
     SyncFrame,
     draw_sequence,
+    first_valid,
+    late_copy_bound,
     timer_expiry,
 )
 from dv.model.frames import SyncFields, Template, air_bytes, build_sync_psdu, corrupt, rx_verdict
@@ -239,3 +244,59 @@ def test_parent_goes_stale_after_two_periods():
     stale = timer_expiry(1000, 8)
     assert not node.parent_stale(stale - 1) and node.parent_stale(stale)
     assert stale - 1000 <= cfg.stale_after()
+
+
+def test_sync_classified_second_cycle_after_last_byte():
+    cfg = FloodConfig(node_id=0x40, sync_period=4 * UNIT_TICKS, root_timeout=10 * UNIT_TICKS)
+    node = FloodNode(cfg)
+    node.enable(0)
+    decision = node.receive_frame(1000, SyncFrame(src=1, root=1, seq=1, hop=0))
+    assert CLASSIFY_DELAY == 2 and decision.row == Row.ADOPT
+    assert node.timer_start == 1002 and node.last_accept == 1002
+    assert node.fit["apply_at"] == 1000 + APPLY_LATENCY
+    assert node.deadline() == timer_expiry(1002, 10)
+
+    # Place the end of the start-up on the classification cycle, not the last byte
+    late = FloodNode(cfg)
+    late.enable(1000)
+    assert late.receive_frame(1000 + START_UP_STEPS - CLASSIFY_DELAY, SyncFrame(1, 1, 1, 0)) is None
+    assert late.receive_frame(1001 + START_UP_STEPS - CLASSIFY_DELAY, SyncFrame(1, 1, 1, 0)).row == Row.ADOPT
+
+
+def test_stale_test_uses_timer_of_classification_cycle():
+    cfg = FloodConfig(node_id=0x40, sync_period=4 * UNIT_TICKS, root_timeout=47 * UNIT_TICKS)
+    for start in (1000, 1023, 1022, 1024):
+        node = FloodNode(cfg)
+        node.enable(0)
+        node.receive_frame(start - CLASSIFY_DELAY, SyncFrame(src=1, root=1, seq=1, hop=0))
+        stale = timer_expiry(start, cfg.stale_units())
+        early = node.receive_frame(stale - 1 - CLASSIFY_DELAY, SyncFrame(src=2, root=1, seq=2, hop=2))
+        assert early.row == Row.OTHER_SENDER, f"start {start}"
+        first = node.receive_frame(stale - CLASSIFY_DELAY, SyncFrame(src=2, root=1, seq=2, hop=2))
+        assert first.row == Row.ACCEPT and node.timer_start == stale, f"start {start}"
+
+
+def test_root_sync_and_release_latencies():
+    assert (ROOT_SYNC_TO_VALID, RELEASE_TO_VALID) == (2, 3)
+    assert first_valid(500, root_sync=True) == 502
+    assert first_valid(500) == 503
+
+
+def test_late_copy_bound_comes_before_timeout():
+    for units in (1, 2, 5, 47):
+        cfg = FloodConfig(node_id=0x40, sync_period=2 * UNIT_TICKS, root_timeout=units * UNIT_TICKS)
+        assert late_copy_bound(units) == (units - 1) * UNIT_TICKS
+        for last_byte in range(4096, 4096 + UNIT_TICKS):
+            node = FloodNode(cfg)
+            node.enable(0)
+            node.receive_frame(last_byte, SyncFrame(src=1, root=1, seq=1, hop=0))
+            timeout = node.deadline()
+
+            # Time out more than ROOT_TIMEOUT - 1 units after the accepted sync
+            assert timeout - node.last_accept > late_copy_bound(units)
+
+            # Classify the latest allowed copy while the node still follows the root
+            latest = last_byte + late_copy_bound(units)
+            copy = node.receive_frame(latest, SyncFrame(src=2, root=1, seq=1, hop=0))
+            assert copy.row == Row.SAME_SEQUENCE and copy.relay_hop is None, f"last byte {last_byte}"
+    assert late_copy_bound(0) == 0

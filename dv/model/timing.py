@@ -19,6 +19,11 @@ AIR_MASK = (1 << AIR_BITS) - 1
 CORR_MASK = (1 << CORR_BITS) - 1
 NOMINAL_PERIOD_FS = 12_500_000
 
+# Cycle latencies of the flood unit
+CLASSIFY_DELAY = 2
+ROOT_SYNC_TO_VALID = 2
+RELEASE_TO_VALID = 3
+
 
 def period_fs(ppm):
     """Clock period in whole fs of an 80 MHz clock that runs ppm fast."""
@@ -38,6 +43,16 @@ def tx_stamp(local, tx_latency):
 def tx_capture_local(local, tx_latency):
     """Local time of the edge at which the TX network time is captured."""
     return (local + tx_latency // 64) & LOCAL_MASK
+
+
+def classify_cycle(last_byte):
+    """Local time of the cycle in which a received sync is classified and its timer started."""
+    return last_byte + CLASSIFY_DELAY
+
+
+def first_valid(request, root_sync=False):
+    """Local time of the first tx_valid cycle of a root sync request or a released relay or retry."""
+    return request + (ROOT_SYNC_TO_VALID if root_sync else RELEASE_TO_VALID)
 
 
 def tx_time(captured_air, tx_latency):

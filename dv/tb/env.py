@@ -121,6 +121,7 @@ from cocotb.triggers import FallingEdge, Lock, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import Apb3Bus, ApbMaster
 
 from dv.model.crc import fcs_ok
+from dv.model.flood import late_copy_bound
 from dv.model.frames import PAYLOAD_BYTES, SYNC_EXTRA_BYTES, SyncFields, Template
 from dv.model.regmap import EVENTS, FIELDS, IRQ, REGISTERS, TIMER_UNIT_TICKS, place, timer_units
 from dv.model.regs import RegisterModel
@@ -877,7 +878,7 @@ class Air:
             return
         first = self.first_copies.setdefault((receiver.index,) + key, end)
         units = receiver.model.values["ROOT_TIMEOUT"]
-        limit = max(0, units - 1) * TIMER_UNIT_TICKS
+        limit = late_copy_bound(units)
         if end - first <= limit:
             return
         text = (f"a copy of root {key[0]:#x} seq {key[1]} ended {end - first} cycles after the first copy, "

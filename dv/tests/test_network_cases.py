@@ -15,7 +15,10 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db  # noqa: E402
 
 from dv.model.flood import (  # noqa: E402
     APPLY_LATENCY,
+    CLASSIFY_DELAY,
     POINTS_TO_PROMOTE,
+    RELEASE_TO_VALID,
+    ROOT_SYNC_TO_VALID,
     START_UP_STEPS,
     UNIT_TICKS,
     FloodConfig,
@@ -60,7 +63,6 @@ SAMPLE_SPACING = 100
 
 BACKOFF_WINDOW = ((1 << BACKOFF_EXP) - 1) * BACKOFF_UNIT
 TIMEBASE_IRQ_DELAY = 2
-RELEASE_TO_VALID = 3
 TIMEOUT = {"timeout_time": 200, "timeout_unit": "ms"}
 
 
@@ -409,7 +411,7 @@ async def replay_counters(env, configs, log, enabled=None):
         model.enable(first - START_UP_STEPS - 8)
         for last, fields in arrivals:
             local = mapping.local(last)
-            decision = model.receive(local + 3, frame_model(fields), last_byte=local)
+            decision = model.receive_frame(local, frame_model(fields))
             cover_row(decision.row)
         seen = await counters(node)
         got = (seen["sync_accept"], seen["sync_drop"])
@@ -623,7 +625,7 @@ class DirectedNode:
         fields, sfd_edge, last_edge = sender.send(self.index, **kwargs)
         await self.node.wait_edge(last_edge + 4)
         last_local = self.map.local(last_edge)
-        decision = self.model.receive(last_local + 3, frame_model(fields), last_byte=last_local)
+        decision = self.model.receive_frame(last_local, frame_model(fields))
         cover_row(decision.row)
         self.node.log.info("node %d: seq %d root %#x hop %d from %#x -> %s", self.index, fields.seq,
                            fields.root, fields.hop, fields.src, decision.row.value)
@@ -761,13 +763,17 @@ class TxFollower:
         self.task.cancel()
 
     def check(self, findings, kinds=("relay", "retry")):
-        """Every release of the given kinds reaches the radio after one constant delay."""
+        """Every release of the given kinds, and every root sync request, reaches the radio on time."""
         delays = {offset for kind, _, offset in self.offsets if kind in kinds}
+        roots = {offset for kind, _, offset in self.offsets if kind == "root"}
         findings.expect(not any(kind == "unexpected" for kind, _, _ in self.offsets),
                         "a TX attempt without a released request in the model")
-        findings.expect(len(delays) == 1 and min(delays) >= 0,
+        findings.expect(delays == {RELEASE_TO_VALID},
                         f"release to first valid delays {sorted(delays)} ({self.offsets}), "
-                        "expected one constant")
+                        f"expected {RELEASE_TO_VALID}")
+        findings.expect(roots <= {ROOT_SYNC_TO_VALID},
+                        f"root sync request to first valid delays {sorted(roots)}, "
+                        f"expected {ROOT_SYNC_TO_VALID}")
         return delays
 
 
@@ -953,9 +959,9 @@ async def test_acceptance_table(dut):
         else node.radio.frames[0]
     fields = decode(first, template_for(cfg.node_id))
     assert (fields.root, fields.seq, fields.hop) == (cfg.node_id, 1, 0), f"first sync {fields}"
-    findings.expect(first.attempt.first_edge == election + RELEASE_TO_VALID,
+    findings.expect(first.attempt.first_edge == election + ROOT_SYNC_TO_VALID,
                     f"first sync offered at edge {first.attempt.first_edge}, model election at "
-                    f"{election}, expected {RELEASE_TO_VALID} cycles later")
+                    f"{election}, expected {ROOT_SYNC_TO_VALID} cycles later")
 
     # Check that the next syncs follow exactly one sync period apart
     second = await env.air.wait_frame(tx=0, timeout_cycles=2 * SYNC_PERIOD)
@@ -963,7 +969,7 @@ async def test_acceptance_table(dut):
     requests = [mapping.edge(at) for at, _ in target.model.sync_requests]
     dut._log.info("sync requests of the model at edges %s, second sync offered at %d", requests,
                   second.attempt.first_edge)
-    findings.expect(len(requests) >= 2 and second.attempt.first_edge == requests[1] + RELEASE_TO_VALID,
+    findings.expect(len(requests) >= 2 and second.attempt.first_edge == requests[1] + ROOT_SYNC_TO_VALID,
                     f"second sync offered at edge {second.attempt.first_edge}, model requests {requests}")
 
     # Frames a root drops and counts
@@ -1000,7 +1006,7 @@ async def test_acceptance_table(dut):
     frame_edges = 1 + frame_ticks(template_for(far.address).length) + 12
     await node.wait_edge(stale - 120 - frame_edges)
     _, last, decision = await target.deliver(far, hop=2)
-    dut._log.info("worse sender decided %d cycles before the stale instant", stale - last - 3)
+    dut._log.info("worse sender decided %d cycles before the stale instant", stale - last - CLASSIFY_DELAY)
     assert decision.row == Row.OTHER_SENDER, f"model row {decision.row}"
     await target.check_status("worse sender before the stale instant")
     await node.wait_edge(stale + 60)
@@ -1854,7 +1860,7 @@ async def test_sibling_relays_apart(dut):
         model.enable(mapping.local(enabled[i]))
         for last, fields in arrivals:
             local = mapping.local(last)
-            model.receive(local + 3, frame_model(fields), last_byte=local)
+            model.receive_frame(local, frame_model(fields))
         model.advance(mapping.local(node.current_edge))
         release = {seq: end for seq, _, end in model.backoffs}
         for frame, fields in sync_frames(env, configs, tx=i):
@@ -1911,10 +1917,10 @@ async def test_newer_sequence_during_relay(dut):
     replaced = root.seq
     dut._log.info("relay of seq %d: fit at edge %d, backoff %d ticks", replaced, apply,
                   target.pending_backoff())
-    await node.wait_edge(apply + 20 - frame_edges - 3)
+    await node.wait_edge(apply + 20 - frame_edges - CLASSIFY_DELAY)
     fields, last, _ = await target.deliver(root)
     dut._log.info("seq %d arrived %d cycles after the fit of seq %d", fields.seq,
-                  last + 3 - apply, replaced)
+                  last + CLASSIFY_DELAY - apply, replaced)
     await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 400)
     sent = [decode(frame, template).seq for frame in node.radio.frames]
     dut._log.info("relayed sequences %s", sent)
@@ -1947,7 +1953,8 @@ async def test_newer_sequence_during_relay(dut):
     dut._log.info("release to first valid: %s", follower.offsets)
     findings.expect(all(kind == "relay" for kind in kinds), f"attempt kinds {kinds}")
     delays = {offset for kind, seq, offset in follower.offsets if seq != newer.seq}
-    findings.expect(len(delays) == 1, f"release to first valid delays {sorted(delays)}")
+    findings.expect(delays == {RELEASE_TO_VALID}, f"release to first valid delays {sorted(delays)}, "
+                    f"expected {RELEASE_TO_VALID}")
     findings.expect(follower.offsets[-1][2] > min(delays),
                     "relay queued behind a committed frame left at its own release")
     await target.check_counters("end")
@@ -2012,8 +2019,8 @@ async def test_late_copy_after_timeout(dut):
 
 def frame_air_ticks(cfg):
     """Cycles from a sync request to the receiver's decision on its frame, with margin."""
-    return RELEASE_TO_VALID + 1 + TX_LATENCY // 64 + RX_LATENCY // 64 + 2 \
-        + frame_ticks(template_for(cfg.node_id).length) + 3 + 8
+    return ROOT_SYNC_TO_VALID + 1 + TX_LATENCY // 64 + RX_LATENCY // 64 + 2 \
+        + frame_ticks(template_for(cfg.node_id).length) + CLASSIFY_DELAY + 8
 
 
 @cocotb.test(**TIMEOUT)
@@ -2058,7 +2065,7 @@ async def test_cold_start_shared_low_bits(dut):
                   frame.attempt.first_edge, fields)
     assert frame.tx == first and (fields.root, fields.seq, fields.hop) == (ids[first], 1, 0), (
         f"first sync from node {frame.tx}: {fields}")
-    findings.expect(frame.attempt.first_edge == elections[first] + RELEASE_TO_VALID,
+    findings.expect(frame.attempt.first_edge == elections[first] + ROOT_SYNC_TO_VALID,
                     f"first sync offered at edge {frame.attempt.first_edge}, model election at "
                     f"{elections[first]}")
 
@@ -2147,7 +2154,7 @@ async def test_sibling_draw_pairs(dut):
             if target.node.last_edge() < lasts[target.index] + 4:
                 await target.node.wait_edge(lasts[target.index] + 4)
             local = target.map.local(lasts[target.index])
-            decision = target.model.receive(local + 3, frame_model(fields), last_byte=local)
+            decision = target.model.receive_frame(local, frame_model(fields))
             cover_row(decision.row)
         draws[fields.seq] = tuple(target.pending_backoff() // BACKOFF_UNIT for target in targets)
         await wait_ticks(env, round_cycles)
@@ -2187,11 +2194,11 @@ async def test_sibling_draw_pairs(dut):
 
 
 def frame_at(target, sender, decision_local, hop, seq):
-    """Drive a sync frame whose decision cycle (last byte + 3) is decision_local; returns fields, last edge."""
+    """Drive a sync frame that is classified at decision_local; returns fields, last edge."""
     node = target.node
     fields = SyncFields(root=sender.root_id, seq=seq, hop=hop, corr=0, src=sender.address)
     length = len(air_bytes(sender.psdu(fields)))
-    last = target.map.edge(decision_local - 3)
+    last = target.map.edge(decision_local - CLASSIFY_DELAY)
     sfd_edge = last - length
     sfd_fs = node.edge_time(sfd_edge) - round(Fraction(RX_LATENCY * node.tick_fs, 64))
     fields.time = round(sender.time_at(sfd_fs) * (1 << 16)) & AIR_MASK
@@ -2203,7 +2210,7 @@ async def decide_at(target, sender, decision_local, hop, seq):
     """Send a frame decided at decision_local and feed it to the model."""
     fields, last = frame_at(target, sender, decision_local, hop, seq)
     await target.node.wait_edge(last + 4)
-    decision = target.model.receive(decision_local, frame_model(fields), last_byte=decision_local - 3)
+    decision = target.model.receive_frame(decision_local - CLASSIFY_DELAY, frame_model(fields))
     cover_row(decision.row)
     target.node.log.info("node %d: seq %d hop %d from %#x decided at local %d (prescaler %d) -> %s",
                          target.index, seq, hop, fields.src, decision_local,
