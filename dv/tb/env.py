@@ -85,8 +85,8 @@ Air (env.air)
     noise_draws report what was drawn.
     Flood timing checks, run for every sync frame a node completes and
     every injected one: each copy of a root and sequence that reaches an
-    enabled node must end within ROOT_TIMEOUT - 1 units (the shortest
-    ROOT_TIMEOUT can be) after the first copy that reached it, and a node
+    enabled node must end within ROOT_TIMEOUT - 1 units
+    (flood.late_copy_bound) after the first copy that reached it, and a node
     completes at most one relay (hop > 0) per root, sequence and restart of
     that root (a reset of the node with that ID, or root_restarted(id)).
     A late copy between nodes fails the test unless the receiver already
