@@ -85,8 +85,8 @@ Air (env.air)
     noise_draws report what was drawn.
     Flood timing checks, run for every sync frame a node completes and
     every injected one: each copy of a root and sequence that reaches an
-    enabled node must end within ROOT_TIMEOUT - 1 units (the shortest
-    ROOT_TIMEOUT can be) after the first copy that reached it, and a node
+    enabled node must end within ROOT_TIMEOUT - 1 units
+    (flood.late_copy_bound) after the first copy that reached it, and a node
     completes at most one relay (hop > 0) per root, sequence and restart of
     that root (a reset of the node with that ID, or root_restarted(id)).
     A late copy between nodes fails the test unless the receiver already
@@ -121,6 +121,7 @@ from cocotb.triggers import FallingEdge, Lock, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import Apb3Bus, ApbMaster
 
 from dv.model.crc import fcs_ok
+from dv.model.flood import late_copy_bound
 from dv.model.frames import PAYLOAD_BYTES, SYNC_EXTRA_BYTES, SyncFields, Template
 from dv.model.regmap import EVENTS, FIELDS, IRQ, REGISTERS, TIMER_UNIT_TICKS, place, timer_units
 from dv.model.regs import RegisterModel
@@ -877,7 +878,7 @@ class Air:
             return
         first = self.first_copies.setdefault((receiver.index,) + key, end)
         units = receiver.model.values["ROOT_TIMEOUT"]
-        limit = max(0, units - 1) * TIMER_UNIT_TICKS
+        limit = late_copy_bound(units)
         if end - first <= limit:
             return
         text = (f"a copy of root {key[0]:#x} seq {key[1]} ended {end - first} cycles after the first copy, "
