@@ -131,7 +131,7 @@ run that covers it.
      - high
      - A frame is committed from the first cycle its valid is high.
      - test_radio: test_enable_cleared_tx, enable cleared before tx_start;
-       no test clears enable before the radio takes the first byte
+       test_corners: test_enable_cleared_before_first_byte
    * - C5
      - A relock step moves network time by an hour. Periodic compare
        channels then stay silent for an hour or fire thousands of times in
@@ -180,3 +180,217 @@ run that covers it.
      - medium
      - The backoff starts when the fit of the relay's point is applied.
      - test_network: sibling relays
+
+Area rework
+-----------
+
+The first complete RTL synthesized to 25,447 cells against the limit of
+under 20,000. The area plan (clock-gated register groups, narrower
+regression operands, a minimal register map, prescaled flood timers) was
+reviewed before the RTL changed, and its specification changes were
+reviewed again once written. Rows A1 to A5 come from the first review, S1
+to S13 from the second, and V1 to V5 from verification and timing of the
+reworked block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - A bit-serial stamp correction takes 54 cycles. Back-to-back frames
+       with a three-byte template reach their verdict about 30 cycles
+       after the SFD, before the stamp is complete, and a second SFD finds
+       the adder busy.
+     - high
+     - The stamp arithmetic stays on one shared parallel adder, and only
+       the queue entries are gated.
+     - test_corners: test_back_to_back_shortest_template; stamp checker
+       a_head_corrected, a_verdict_corrected, a_flood_corrected
+   * - A2
+     - A clock gate written as a latch and an AND in the RTL gives formal
+       and simulation derived clocks, so proofs see every gated register
+       load at every step and an enable missing one load condition is
+       never caught.
+     - high
+     - Register groups are instances of cty_gated_reg. Its simulation
+       model is an enable flop on the one clock, and only its synthesis
+       view holds the library clock gate.
+     - make gates (both views side by side in Icarus with the library
+       cell model, three seeds). The gate-level test of the whole
+       synthesized netlist has not been run yet.
+   * - A3
+     - A backoff counted in prescaler units starts at a random point of
+       its first unit, so siblings drawing 2 and 3 can leave 2 cycles
+       apart and both pass CCA.
+     - medium
+     - Only the sync-period and root-timeout timers are prescaled. The
+       backoff keeps its own tick counter started at its load.
+     - test_network: test_sibling_draw_pairs, test_sibling_relays_apart
+   * - A4
+     - A serial compare reload after a forward step of seconds leaves a
+       channel thousands of periods behind, so it fires back to back, and
+       a backward step silences it.
+     - high
+     - Every step disarms both channels and raises TIME_STEP. The reload
+       stays a one-cycle add, so no minimum period is needed.
+     - test_corners: test_relock_step_with_periodic_compare
+   * - A5
+     - The unit budgets summed to more than the block target, and unit
+       figures are not additive.
+     - medium
+     - The target applies to the whole block, and the unit figures are
+       guides for each unit alone.
+     - make synth: cells, flops, clock gates, buffers and slack for every
+       unit and the whole block
+   * - S1
+     - Chain R, A, B with R the only eligible root. A last relayed
+       (R, 32,769), then R restarts from reset at sequence 1. A readopts R
+       but relays nothing until R's sequence is newer than 32,769, which
+       takes 32,769 sync periods (9.1 hours at 1 s), and B has no sync for
+       that time.
+     - high
+     - None in this change. The relay memory must refuse every sequence of
+       the remembered root that is not newer, so that a late copy is never
+       relayed twice, and a restarted root cannot be told apart from a
+       late copy. The interface specification states the effect, and the
+       README lists it as a known issue.
+     - not covered
+   * - S2
+     - AGE_LIMIT 0x3_0000 with points 20 s apart puts the oldest dx
+       outside its 27 bits. It wraps, and the rate comes out as −10.4 ppm
+       instead of 40 ppm.
+     - high
+     - Every AGE_LIMIT above 0x2_0000 acts as 0x2_0000.
+     - test_regress (see the test plan)
+   * - S3
+     - Offsets are kept modulo 2\ :sup:`33`, so a point 2\ :sup:`33` + 5
+       (1/64 tick) off the newest looks 5 off and is kept. A root that
+       restarts while followers hold a sequence of 32,770 or more does
+       this in one epoch.
+     - medium
+     - A new point whose offset differs from the previous newest by
+       2\ :sup:`32` or more flushes the older points, and a difference of
+       2\ :sup:`31` or more drops a point.
+     - test_regress (see the test plan)
+   * - S4
+     - A relock written as CTRL with ENABLE still set could count as
+       setting enable, which restarts the start-up, flushes the table and
+       raises ROOT_CHANGE.
+     - medium
+     - Enable is set or cleared only by a CTRL write that changes it.
+     - see the test plan (CTRL write while enabled)
+   * - S5
+     - cca_abort in the cycle in which a root adopts a lower-ID root: the
+       adoption and the retry both draw from the LFSR, and a demoted node
+       could resend its root sync.
+     - medium
+     - A committed frame gets no retry once its slot is replaced or
+       dropped, also in the abort cycle.
+     - see the test plan (abort in the adoption cycle)
+   * - S6
+     - SYNC_PERIOD lowered below the running count: an equality test never
+       fires again. An unsynced node made eligible late has an election
+       instant in the past.
+     - medium
+     - The timer expires while its count is at least its limit, and a late
+       eligibility elects in the cycle after the write.
+     - see the test plan (lowered limit, late eligibility)
+   * - S7
+     - A sync whose SFD falls in the start-up and whose classification
+       falls after it: model and RTL may disagree.
+     - medium
+     - The start-up window applies to the classification cycle.
+     - see the test plan (start-up sweep)
+   * - S8
+     - The host reads CMP_CTRL as 0b11, one-shot channel 0 fires, and the
+       host writes 0b01 to disarm channel 1. Channel 0 is armed again past
+       its value and fires a second time.
+     - medium
+     - None in this change. The README lists it as a known issue.
+     - not covered
+   * - S9
+     - The prescaled timer can expire up to 254 ticks short of its limit,
+       and a SYNC_PERIOD of 0 replaces every root sync before it is sent.
+     - low
+     - The late-copy bound is ROOT_TIMEOUT − 1 units, and SYNC_PERIOD must
+       be at least 1.
+     - test_network: test_stale_parent_boundary, test_acceptance_table;
+       model self-checks of the timer at every prescaler phase
+   * - S10
+     - Two SYNC_DROP events 24 cycles apart set the interrupt bit once, so
+       a handler that counts them counts one.
+     - low
+     - The specification says that the bits give a lower bound.
+     - test_radio: test_event_bits
+   * - S11
+     - Points 125 us apart give a rate 0.14 ppm off float64, because x
+       is truncated to 128 ticks.
+     - low
+     - The accuracy statement is limited to points at least 1 s apart.
+     - test_regress: test_numerics (points 10 s apart)
+   * - S12
+     - SFD strobes in four consecutive cycles each truncate the previous
+       frame. If a failed entry is freed up to three cycles later, four RX
+       entries and one TX entry can be pending at once.
+     - low
+     - To be decided by the directed test.
+     - see the test plan (consecutive SFDs)
+   * - S13
+     - The area plan's serial phase error would move PHASE_ALARM and the
+       slew start, and a step shows its e in PHASE_ERR.
+     - low
+     - The phase error stays a parallel subtraction.
+     - test_corners: test_slew_clamp_exact_powers,
+       test_phase_error_saturation
+   * - V1
+     - A node relays (A, S) and (A, S+1), times out, and a late copy of
+       (A, S) is adopted and relayed again, because the relay memory
+       compared for equality.
+     - high
+     - The memory refuses every sequence of the remembered root that is
+       not newer, and is cleared only by reset. The bound on late copies
+       of another root is stated for the integrator.
+     - test_network: test_late_copy_after_timeout; flood checker
+       a_relay_seq_newer; the air model's relay check in every network
+       test; model/flood_msgs.m with late copies
+   * - V2
+     - Nodes numbered in sequence agree in the low bits that the first
+       LFSR draw exposes, so they elect in the same slot at a cold start.
+     - medium
+     - The LFSR steps 34 times after it is seeded, so the stagger depends
+       on every bit of the node ID.
+     - test_network: test_cold_start_shared_low_bits; model self-checks of
+       the stagger spread
+   * - V3
+     - The specification started the flood timer in the third cycle after
+       a frame's last byte and gave root syncs the relay's three-cycle
+       latency. The RTL classifies in the second cycle and raises a root
+       sync's valid two cycles after its request, so the stale parent and
+       root sync instants differed by one cycle.
+     - low
+     - The specification was corrected to the second cycle and to two
+       cycles for a root sync, because no requirement depends on the cycle.
+     - test_network: test_stale_parent_boundary, test_acceptance_table,
+       test_cold_start_shared_low_bits
+   * - V4
+     - The flat block missed 80 MHz at the slow corner by 0.43 ns through
+       the epoch compare into the network-time adder, and then by 0.65 ns
+       through the 88-bit ripple phase error.
+     - medium
+     - cty_flood hands the timebase a registered epoch step, so the apply
+       cycle sees flops only, and the phase error uses the lookahead
+       subtractor of synthesis.
+     - make synth (slack of cty_tsu); timebase checker
+       a_apply_current_epoch, a_stale_dropped
+   * - V5
+     - The register checker required an interrupt bit that was already set
+       to clear when its event came again, and fired on two good frames.
+     - low
+     - The checker holds every bit and adds new events.
+     - test_radio: test_rx_phase_extremes
+
