@@ -11,8 +11,9 @@ VLT        := rtl/lint.vlt
 PDK_ROOT   ?= /opt/pdk
 CELL_LIB   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SEEDS ?= 1 2 3
+FORMAL     ?= $(wildcard dv/formal/*.sby)
 
-.PHONY: all ci lint elab test model synth gates pnr mutants format clean
+.PHONY: all ci lint elab test model formal synth gates pnr mutants format clean
 
 all: lint elab test
 
@@ -39,6 +40,26 @@ test:
 
 model:
 	bash model/run.sh
+
+# Run every SymbiYosys proof and print one line each; anything but PASS fails
+formal:
+	@mkdir -p $(BUILD)/formal
+	@failed=0; for file in $(FORMAL); do \
+	  name=$$(basename $$file .sby); \
+	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/$$name $$file > $(BUILD)/formal/$$name.log 2>&1; \
+	  read result code seconds < $(BUILD)/formal/$$name/status || result=ERROR; \
+	  mode=$$(sed -n 's/^mode *//p' $$file); \
+	  depth=$$(sed -n 's/^depth *//p' $$file); \
+	  engine=$$(sed -n '/^\[engines\]/{n;p;}' $$file); \
+	  case "$$mode $$engine" in \
+	    bmc*) bound="bounded, depth $${depth:-20}" ;; \
+	    *smtbmc*) bound="unbounded, induction $${depth:-20}" ;; \
+	    *) bound="unbounded" ;; \
+	  esac; \
+	  case "$$result" in PASS | FAIL) ;; *) result=UNDECIDED ;; esac; \
+	  printf 'formal: %-18s %-9s %-24s %-14s %5s s\n' "$$name" "$$result" "$$bound" "$$engine" "$${seconds:-?}"; \
+	  [ "$$result" = PASS ] || failed=1; \
+	done; exit $$failed
 
 synth:
 	bash syn/run.sh synth $(DESIGNS)

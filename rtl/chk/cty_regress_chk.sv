@@ -3,7 +3,9 @@
 module cty_regress_chk
   import cty_pkg::*;
 #(
-    parameter int unsigned SLOT_W = $clog2(TABLE_DEPTH)
+    parameter int unsigned SLOT_W    = $clog2(TABLE_DEPTH),
+    parameter int unsigned ELAPSED_W = 12,
+    parameter int unsigned FIT_BOUND = APPLY_DELAY - FIT_MARGIN
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +39,8 @@ module cty_regress_chk
   logic        [    EPOCH_W-1:0] slot_epoch_q    [TABLE_DEPTH];
   logic        [TABLE_DEPTH-1:0] stale;
   logic signed [    LOCAL_W-1:0] lead;
+  logic                          pending_q;
+  logic        [  ELAPSED_W-1:0] elapsed_q;
 
   assign outcome = regress_timebase_fit.valid || regress_all_fit.dropped;
   assign lead    = $signed(regress_timebase_fit.apply_at - timebase_regress_local);
@@ -46,6 +50,22 @@ module cty_regress_chk
     if (!rst_n) outcome_given_q <= 1'b0;
     else if (point_write) outcome_given_q <= 1'b0;
     else if (outcome) outcome_given_q <= 1'b1;
+  end
+
+  // Count the cycles of the newest point until its outcome or a new epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      elapsed_q <= '0;
+    end else if (point_write) begin
+      pending_q <= 1'b1;
+      elapsed_q <= ELAPSED_W'(1);
+    end else if (outcome || (flood_regress_epoch != epoch_q)) begin
+      pending_q <= 1'b0;
+      elapsed_q <= '0;
+    end else if (pending_q && (elapsed_q != '1)) begin
+      elapsed_q <= elapsed_q + 1'b1;
+    end
   end
 
   // Shadow the epoch of every table slot
@@ -77,6 +97,13 @@ module cty_regress_chk
   one_outcome_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     outcome |-> !outcome_given_q && !(regress_timebase_fit.valid && regress_all_fit.dropped));
+
+  outcome_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) outcome |-> pending_q);
+
+  outcome_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pending_q |-> elapsed_q <= ELAPSED_W'(FIT_BOUND));
 
   no_applied_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !regress_all_fit.applied);

@@ -25,12 +25,28 @@ module cty_regs_chk
     input logic                           regs_stamp_pop,
     input queue_head_t                    stamp_regs_head,
     input logic                           regs_all_enable,
+    input timebase_cfg_t                  regs_timebase_cfg,
+    input stamp_cfg_t                     regs_stamp_cfg,
+    input template_t                      regs_all_template,
+    input txins_cfg_t                     regs_txins_cfg,
+    input flood_cfg_t                     regs_flood_cfg,
+    input regress_cfg_t                   regs_regress_cfg,
     input logic                           upper_zero,
     input logic                           irq_status_write,
     input logic          [   NUM_IRQ-1:0] irq_event,
     input logic          [   NUM_IRQ-1:0] irq_status_q,
     input logic          [   NUM_IRQ-1:0] irq_enable_q
 );
+
+  typedef struct packed {
+    logic          enable;
+    timebase_cfg_t timebase;
+    stamp_cfg_t    stamp;
+    template_t     tmpl;
+    txins_cfg_t    txins;
+    flood_cfg_t    flood;
+    regress_cfg_t  regress;
+  } config_t;
 
   // Qualify the properties with a sampled reset
   bit reset_seen;
@@ -44,6 +60,7 @@ module cty_regs_chk
   logic access;
   logic write_access;
   logic command;
+  config_t config_word;
 
   assign access = psel && penable;
   assign write_access = access && pwrite && pready;
@@ -51,6 +68,15 @@ module cty_regs_chk
       (|regs_timebase_cmd.cmp_lo_write) || (|regs_timebase_cmd.cmp_hi_write) ||
       (|regs_timebase_cmd.cmp_period_write) || (|regs_timebase_cmd.arm_write) ||
       regs_stamp_pop;
+  assign config_word = '{
+          enable: regs_all_enable,
+          timebase: regs_timebase_cfg,
+          stamp: regs_stamp_cfg,
+          tmpl: regs_all_template,
+          txins: regs_txins_cfg,
+          flood: regs_flood_cfg,
+          regress: regs_regress_cfg
+      };
 
   // APB master protocol
   a_access_after_setup :
@@ -76,6 +102,12 @@ module cty_regs_chk
 
   a_pready_after_reset :
   assert property (@(posedge clk) reset_seen && rst_n && $past(rst_n) |-> pready);
+
+  // Answer every access in its first access cycle
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) access && $past(
+      rst_n && psel && !penable
+  ) |-> pready);
 
   // Response only in the access phase
   a_pslverr_access :
@@ -129,6 +161,12 @@ module cty_regs_chk
   a_error_no_command :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr |-> !command);
 
+  // Keep the configuration on an error access
+  a_error_keeps_config :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr |=> $stable(
+      config_word
+  ));
+
   // Head is zero while no entry is ready, since it is read as it is
   a_head_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -160,6 +198,12 @@ bind cty_regs cty_regs_chk #(
     .regs_stamp_pop   (regs_stamp_pop),
     .stamp_regs_head  (stamp_regs_head),
     .regs_all_enable  (regs_all_enable),
+    .regs_timebase_cfg(regs_timebase_cfg),
+    .regs_stamp_cfg   (regs_stamp_cfg),
+    .regs_all_template(regs_all_template),
+    .regs_txins_cfg   (regs_txins_cfg),
+    .regs_flood_cfg   (regs_flood_cfg),
+    .regs_regress_cfg (regs_regress_cfg),
     .upper_zero       (upper_zero),
     .irq_status_write (irq_status_write),
     .irq_event        (irq_event),
