@@ -188,16 +188,22 @@ module cty_regress_formal
     if (rst_n && !init_q) begin
       if (point_write) assert (flood_regress_point.epoch == flood_regress_epoch);
       if (u_regress.valid_q[watch_slot]) assert (watch_epoch_q == u_regress.epoch_q);
+      if (outcome) assert (pending_q && !(regress_timebase_fit.valid && regress_all_fit.dropped));
+      if (pending_q) assert ((elapsed_q <= worst) && (worst <= ELAPSED_W'(FIT_BOUND)));
+      assert (!regress_all_fit.applied);
+    end
+  end
+
+  // Hold the invariants that make the check inductive
+  always_comb begin
+    if (rst_n && !init_q) begin
       if (u_regress.suspect_q && (u_regress.suspect_slot_q == watch_slot))
         assert (watch_epoch_q == u_regress.epoch_q);
       if (pending_q && (u_regress.ref_slot_q == watch_slot))
         assert (watch_epoch_q == u_regress.epoch_q);
       assert (pending_q == (u_regress.u_seq.state_q != IDLE));
-      if (outcome) assert (pending_q && !(regress_timebase_fit.valid && regress_all_fit.dropped));
       assert (count <= count_last);
       if (pending_q) assert (elapsed_q != '0);
-      if (pending_q) assert ((elapsed_q <= worst) && (worst <= ELAPSED_W'(FIT_BOUND)));
-      assert (!regress_all_fit.applied);
     end
   end
 
