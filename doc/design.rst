@@ -344,8 +344,168 @@ test_outlier_step_full_table). The fit then leads its apply instant by
 2,010 cycles, against the required 200 and the budget of 3,800 cycles for
 the fit.
 
+Timebase and stamp implementation
+---------------------------------
+
+Register groups
+~~~~~~~~~~~~~~~
+
+Every group of eight or more bits that loads under one enable is an
+instance of cty_gated_reg, so the synthesized group has one clock gate
+instead of a multiplexer per bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - group
+     - bits
+     - enable
+   * - cty_timebase
+     - pending fit (epoch, point id, lock flag, rate, target)
+     - 111
+     - fit from cty_regress
+   * - cty_timebase
+     - rate
+     - 30
+     - apply
+   * - cty_timebase
+     - phase error (PHASE_ERR)
+     - 32
+     - apply
+   * - cty_timebase
+     - slew term and its carry
+     - 34
+     - capture, window end or apply (the last two load zero)
+   * - cty_timebase
+     - epoch and point id of the applied fit
+     - 16
+     - apply
+   * - cty_timebase_cmp, per channel
+     - compare value, low word
+     - 32
+     - fire or CMPn_LO write
+   * - cty_timebase_cmp, per channel
+     - compare value, high word
+     - 16
+     - CMPn_HI write, or a fire whose low word carries
+   * - cty_timebase_cmp, per channel
+     - period
+     - 32
+     - CMPn_PERIOD write
+   * - cty_stamp
+     - stamp of each of the four queue entries
+     - 54
+     - RX write after allocation, TX write at capture
+   * - cty_stamp
+     - RX offset L\ :sub:`rx` + 64 + p
+     - 25
+     - RX SFD taken
+   * - cty_stamp
+     - TX latency count
+     - 18
+     - tx_start taken, waiting for the capture, or TX write held back
+
+The local counter, the network time, the pending-fit countdown, the window
+and pulse counters and the stamp handed to cty_flood load every cycle. The
+phase error shift register loads at an apply and shifts otherwise. Entry
+states, tags and direction bits (five bits per entry), lock, the armed bits
+and the events are small or have mixed enables. All of these stay plain
+flops.
+
+Arithmetic
+~~~~~~~~~~
+
+Every adder, incrementer and magnitude comparator in both units is a ripple
+chain built with cty_pkg::ripple_add, because the synthesis flow maps the
+``+``, ``-`` and ``<`` operators to a parallel-prefix adder that costs about
+twice the cells. In cty_timebase this alone removed about 700 cells. Two
+paths needed care to stay inside the 12.5 ns cycle:
+
+* The network-time sum forms the upper half of its 42-bit fraction for both
+  carries and selects one with the lower half's carry, because the tick
+  update follows the fraction carry. This costs about 50 cells.
+* The phase error is a single 88-bit borrow chain. Its sign comes out last,
+  so the alarm and saturation tests use all-ones and all-zeros flags of the
+  upper bits and two alarm comparisons (one per sign) instead of a
+  magnitude that depends on the sign.
+
+The countdown to the apply instant registers its zero test a cycle ahead,
+so the apply decision is only the pending-valid flag, that flag and the
+epoch comparison.
+
+cty_stamp sums L\ :sub:`rx` + 64 + p in the SFD cycle into the RX offset
+group. The stamp adder then takes two operands: the local time and either
+the inverted offset with a carry in (RX) or the signed latency count and the
+latency fraction (TX). Stamps stay on this one parallel adder, so every
+stamp is complete in the cycle after its SFD or at its capture, well before
+a verdict can read it.
+
+Area results
+~~~~~~~~~~~~
+
+The figures are from ``make synth DESIGNS="cty_timebase cty_stamp"``, each
+unit synthesized alone. The slack is the worst register-to-register setup
+slack of that netlist at the slow corner, timed with the script behind
+``make synth`` and without wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - guide
+     - cells before
+     - flops before
+     - cells
+     - flops
+     - setup slack
+   * - cty_timebase
+     - 4,300
+     - 5,604
+     - 662
+     - 4,640
+     - 663
+     - +0.13 ns
+   * - cty_stamp
+     - 2,000
+     - 2,544
+     - 351
+     - 1,920
+     - 370
+     - +4.40 ns
+
+Paths that start or end at a unit port carry the port budgets of the SDC
+when a unit is timed alone (cty_timebase -3.32 ns from the epoch input to
+the network time, cty_stamp -2.32 ns from the network-time input to the TX
+time output). In the flat block these paths run between flops of two
+units. The flat block was not synthesized for this change, so its slack
+was not measured here.
+
+cty_timebase misses its guide by 340 cells. The measurements below were
+made on the same netlist with one part removed at a time:
+
+* The slew (the 64-bit shift register of e, the clamp, the slew term, the
+  window counter and the third operand of the network-time sum) costs
+  1,003 cells. It must hold e at the edge that ends the apply cycle,
+  because the slew starts 2 + SLEW_SHIFT cycles after the apply for every
+  SLEW_SHIFT from 0.
+* The two compare channels with their shared nearest-tick incrementer cost
+  1,207 cells. Each channel keeps its own 48-bit test every cycle and a
+  one-cycle reload, which the CMPn_LO and CMPn_HI writes in a fire cycle
+  rely on.
+* 183 buffers only drive output ports. Local time, network time, lock and
+  in-sync leave the unit on two ports each, which costs a buffer per bit
+  when the unit is synthesized alone and nothing in the flat block.
+
+The phase error is not formed serially. Replacing its borrow chain with a
+bare XOR row gave 4,723 cells, so the chain itself costs no more than the
+mapping noise. A serial form would add 88 flops to hold the network time of
+the apply cycle and a multiplexer per bit to feed them to a narrow adder,
+and it would move PHASE_ALARM, IN_SYNC and the slew start.
+
+
 Register block
---------------
+~~~~~~~~~~~~~~
 
 cty_regs decodes the word index from PADDR[7:2] and checks PADDR[11:8]
 once. Every word up to LAST_CORR (index 39) is mapped, so the error flag is
@@ -412,3 +572,78 @@ needs, the same run gives 2,297 cells and 550 flops. Both are under the
 guide of 2,700. Of these cells, the flops and the 18 clock gates account
 for about 590, and most of the rest is the read multiplexer over about 950
 readable bits.
+
+
+Flood timers
+~~~~~~~~~~~~
+
+cty_flood keeps its own 8-bit prescaler, reset with the block and never
+preset, so it runs in step with the low byte of the local counter until the
+host presets that counter. One 24-bit timer counts its unit boundaries and
+is compared with SYNC_PERIOD at the root and ROOT_TIMEOUT elsewhere. The
+parent-stale test compares bits 23:1 of the same timer with SYNC_PERIOD, so
+no second timer is needed. The relay backoff and the election stagger run on
+their own slot counter (15 bits) and tick counter (16 bits), loaded at the
+draw, and never wait for a prescaler boundary.
+
+A 6-bit counter runs the start-up after enable. The LFSR steps in every
+start-up cycle and the sync input is ignored while the counter is not zero,
+so no relay draw can meet a start-up step.
+
+Register groups and area
+------------------------
+
+Register groups that load under one enable are instances of cty_gated_reg.
+Counters that load in every cycle, and flops with their own enables, stay
+in plain always_ff.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - gated groups (bits)
+     - plain flops
+   * - cty_flood
+     - root ID (16), sequence (16), own root sequence (16), parent and its
+       hop (24), epoch (8), point id (8), last hop and correction (40),
+       timer (24), backoff slots (15), LFSR (16), last committed relay (32)
+     - role, enable, prescaler, start-up counter, backoff tick counter,
+       point register (loaded every cycle), send slot state, events
+   * - cty_rxparse
+     - CRC (16), payload shift register (136), source address (16)
+     - state, byte count, header index, tag, length and match flags,
+       verdict
+   * - cty_txins
+     - request fields with the header length (76), TX time (64), CRC (16)
+     - phase, byte count, carry, handshake and end events
+
+The magnitude and serial comparisons of cty_flood go through two small
+functions (below and newer) that form a ripple borrow. Written as
+relational operators they are mapped to carry lookahead, and the unit
+synthesized to 2,436 cells with the gating alone. The ripple chains are at
+most 24 stages long, and each unit alone keeps more than 3.5 ns of setup
+slack at the slow corner (syn/slack.sh on the netlist of make synth).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - guide
+     - before (cells, flops)
+     - after (cells, flops)
+   * - cty_flood
+     - 2,200
+     - 2,872, 317
+     - 2,105, 322
+   * - cty_rxparse
+     - 1,050
+     - 1,172, 191
+     - 757, 191
+   * - cty_txins
+     - 950
+     - 1,048, 168
+     - 828, 168
+
+The figures are from ``make synth DESIGNS="cty_flood cty_rxparse
+cty_txins"``, with each unit synthesized alone. All three units meet their
+guides.

@@ -36,23 +36,52 @@ Benches
        between points
    * - ``dv/model/test_model.py``
      - none
-     - self-checks of the reference model (CRC, frames, queue)
+     - self-checks of the reference model (CRC, frames, queue, flood
+       timer boundaries, start-up staggers against the spread that the
+       specification states, relay memory)
 
 Every node runs on its own cocotb clock, offset by up to 200 ppm and
 started at a random phase, at 1 fs resolution. The air model turns a TX SFD
 into receiver SFD strobes with the exact phase word and sends bytes back to
 back. A cycle watchdog fails a test that stops making progress.
 
+The air model can also add Gaussian noise to every received SFD. The noise
+moves the instant that the receiver reports, and the strobe edge and the
+phase word are both taken from the moved instant by the stamp convention of
+the specification. You turn it on with the environment variable
+``CTY_SFD_NOISE_NS`` (RMS in ns) and seed it with ``CTY_SFD_NOISE_SEED``.
+
+The air model checks two flood rules in every test. Each copy of a sync
+frame that reaches an enabled node must end within ROOT_TIMEOUT − 1 units
+after the first copy of the same root and sequence that reached it, which
+is the bound the specification asks you to keep. A late copy between nodes
+fails the test, because the test then runs outside the specification. No
+node may complete two relays of one root and sequence in a whole test,
+counted separately for each restart of the root from reset. A second relay
+fails the test unless the test broke one of the conditions of the
+specification at that node in between (a late injected copy, or an enable
+within ROOT_TIMEOUT of a disable or reset), which the log then names.
+
+The block has no event counters. Tests that count events start a host
+model on the node (``node.count_events()``) that reads IRQ_STATUS every
+8 cycles, counts the event bits it finds and clears them. It counts
+exactly when events of one kind are more than about 14 cycles apart, as
+one event per frame is. Where events come closer, the test checks the bit
+and the testbench's own record of the events instead.
+
 Simulation settings
 -------------------
 
 The network tests shorten every flood time so that a run takes seconds.
 The values are constants at the top of ``dv/tests/test_network_cases.py``:
-SYNC_PERIOD 5,000 ticks, ROOT_TIMEOUT 12,000 ticks, BACKOFF_UNIT 32 ticks
-with BACKOFF_EXP 3, MAX_RETRIES 2, HOP_LIMIT 8, AGE_LIMIT 4 (262,144
-ticks), TX latency 200 and RX latency 130 (1/64 tick). The sync period is
-longer than the 4,003-cycle fit delay plus a frame, so every fit applies
-before the next point.
+SYNC_PERIOD 20 units (5,120 ticks), ROOT_TIMEOUT 47 units (12,032 ticks),
+BACKOFF_UNIT 32 ticks with BACKOFF_EXP 3, MAX_RETRIES 2, HOP_LIMIT 8,
+AGE_LIMIT 4 (262,144 ticks), TX latency 200 and RX latency 130 (1/64
+tick). Both timers are whole units, so the model places every timeout,
+election and root sync in its exact cycle. The sync period is longer than
+the 4,003-cycle fit delay plus a frame, so every fit applies before the
+next point, and ROOT_TIMEOUT covers the copies that come back two relays
+later, as the late-copy condition of the specification asks.
 
 Radio and registers
 -------------------
@@ -63,53 +92,73 @@ Radio and registers
    * - test
      - checks
    * - test_reset_values
-     - every register's reset value and RW field width
+     - every register's reset value and RW field width, the register
+       header against the map, CTRL fields with RELOCK reading zero,
+       read-only and write-only registers
    * - test_unmapped_pslverr
-     - PSLVERR and zero data on unmapped addresses
+     - PSLVERR and zero data on the 24 unlisted words and on listed words
+       with PADDR[11:8] set, no register or counter changed by them,
+       PADDR[1:0] ignored
    * - test_w1c_collision
      - W1C, a W1C in the cycle its bit is set again, interrupt enable
    * - test_rx_stamp_phase, test_rx_phase_extremes
      - RX stamp = N·64 − p − RX latency against the physical SFD instant,
        phase words 0 and 63
    * - test_rx_filter_and_fcs
-     - template filter, wrong length, bad FCS, short PHR, hop limit
+     - template filter, wrong length, bad FCS, short PHR, hop limit, with
+       exactly the expected event bits (SYNC_ACCEPT, FCS_ERROR) per frame
    * - test_fcs_failure_after_stamp
-     - a stamped frame that fails its FCS leaves no stamp, point or relay
+     - a stamped frame that fails its FCS leaves no stamp, point or relay,
+       FCS_ERROR for each
    * - test_rx_truncation_and_back_to_back
-     - truncation by an early SFD, an SFD in the cycle after a last byte
+     - truncation by an early SFD, an SFD in the cycle after a last byte,
+       FCS_ERROR only for the truncated frame
    * - test_rx_random_traffic
      - random good, corrupted, truncated and short frames against the
-       queue model
+       queue model, FCS_ERROR set after each burst with a failed frame
    * - test_enable_toggled_during_rx
-     - clearing enable abandons a frame in reception (case C3)
+     - clearing enable abandons a frame in reception (case C3), no
+       FCS_ERROR
    * - test_queue_overflow_and_pop, test_pop_meets_ready
      - allocation order, overflow of the oldest ready entry, a pop meeting
        an entry that becomes ready
-   * - test_tx_root_frames, test_tx_to_receiver
+   * - test_tx_root_frames
      - template, sequence byte, inserted time equal to the network time at
-       the sender's own TX SFD plus HOP_COMP, correction, FCS
+       the sender's own TX SFD plus HOP_COMP, correction, FCS, TX_DONE
+       counted once per frame by the host
+   * - test_tx_to_receiver
+     - the receiver stamps the root's SFD instant and counts one
+       SYNC_ACCEPT
    * - test_cca_abort_phases
      - CCA abort at the first byte, mid-header, at the time field and in
-       the capture cycle, each retried and restamped
+       the capture cycle, each retried and restamped, CCA_ABORT counted
+       once per abort, a late abort counted as RADIO_ERROR
    * - test_tx_fail_after_retries
-     - TX_FAIL after MAX_RETRIES aborts
+     - TX_FAIL after MAX_RETRIES aborts, CCA_ABORT set
    * - test_tx_ready_toggling
      - random tx_ready with data held while not taken
    * - test_radio_errors
-     - tx_start and cca_abort with no frame, a second tx_start
+     - tx_start and cca_abort with no frame, each setting RADIO_ERROR, and
+       a second tx_start
    * - test_enable_cleared_tx
      - enable cleared before tx_start, at the time field and mid-payload,
        the frame completes (R5, C4)
-   * - test_reset_first_cycle, test_radio_random_init
-     - APB access, SFD and tx_ready in the first cycle after reset, from
-       several random initial states
+   * - test_reset_first_cycle
+     - APB access (a CTRL write of NODE_ID), SFD and tx_ready in the first
+       cycle after reset, no event bit
+   * - test_radio_random_init
+     - test_reset_first_cycle from several random initial states
    * - test_reset_mid_traffic
      - reset with an RX frame in flight, a TX frame at the time field and
        mid-payload
    * - test_local_preset
-     - preset while disabled and while enabled, counter wrap
-   * - test_counters
-     - counting, clear, a clear meeting an increment, saturation
+     - preset while disabled, counter wrap, a PRESET_HI write while
+       enabled ignored, PRESET_HI reading zero
+   * - test_event_bits
+     - FCS_ERROR and RADIO_ERROR set by their events, host counts of
+       spaced events, a W1C swept around an event, an IRQ_ENABLE write
+       reaching the interrupt in the next cycle and meeting an event,
+       65,540 events leaving the bit set until one W1C
 
 Network and accuracy
 --------------------
@@ -129,7 +178,10 @@ Network and accuracy
      - one sequence from two senders gives one point and one relay, and
        the parent moves to the lower hop
    * - test_acceptance_table
-     - election of a lone node, then every row of the acceptance table
+     - election of a lone node, its first sync exactly at the model's
+       election and the next at the model's timer expiry, then every row of
+       the acceptance table, with a worse sender dropped before and accepted
+       after the model's stale instant
    * - test_no_repeat_after_timeout
      - a node that loses and regains its root never relays one sequence
        twice
@@ -146,9 +198,16 @@ Network and accuracy
        demotion
    * - test_single_hop_accuracy
      - mean absolute error under 15 ns and mean signed error under 3 ns
-       over 64 interpolated instants, pulses within one tick (R7)
+       over 64 interpolated instants, pulses within one tick, each fire
+       checked against snapshots about 30 cycles around it (R7)
    * - test_four_hop_chain
      - error at hop four under 60 ns
+   * - test_network_noisy[test_single_hop_accuracy]
+     - test_single_hop_accuracy with 20 ns RMS noise on every received
+       SFD (seed 2026), same targets
+   * - test_network_noisy[test_four_hop_chain]
+     - test_four_hop_chain with 20 ns RMS noise on every received SFD
+       (seed 2026), same target
    * - test_counter_wrap
      - local counters preset near 2\ :sup:`48` before enabling
    * - test_root_reboot_and_merge
@@ -172,6 +231,22 @@ Network and accuracy
    * - test_newer_sequence_during_relay
      - a newer sequence during a relay's backoff replaces it, during its
        transmission it follows the committed frame
+   * - test_late_copy_after_timeout
+     - a node relays sequences 2 and 3, times out to unsynced at the
+       model's cycle, then adopts late copies of 2 and 3 without relaying
+       them and relays 4 once
+   * - test_cold_start_shared_low_bits
+     - IDs 0x0101, 0x0201 and 0x0301 draw different start-up staggers, the
+       first sync leaves exactly at the model's election, and one root
+       results with no collided sync
+   * - test_stale_parent_boundary
+     - a worse sender decided one cycle before the model's stale instant
+       is dropped, with the timer started on a unit boundary, and one
+       decided in the first stale cycle is accepted
+   * - test_sibling_draw_pairs
+     - two siblings relay 46 sequences whose backoff draws take every pair
+       of different values at BACKOFF_EXP 3: each relay leaves exactly at
+       its model release, and no pair leaves in one cycle
 
 Requests that meet, interrupts and resets
 -----------------------------------------
@@ -228,8 +303,30 @@ Corner cases
      - the radio holds tx_ready low for more than 2\ :sup:`18` cycles after
        the capture, and the inserted time and TX stamp stay exact
    * - test_transmit_near_counter_span
-     - sync periods within a few cycles of 2\ :sup:`18`, with tx_start delays
-       and tx_ready toggling: inserted times and TX stamps stay exact
+     - sync periods of 2\ :sup:`18` and 2\ :sup:`18` ± 256 ticks, with
+       tx_start delays and tx_ready toggling: inserted times and TX stamps
+       stay exact
+   * - test_enable_cleared_before_first_byte
+     - enable cleared while a frame is offered and tx_ready is still low,
+       before and after tx_start, with the write ending one cycle before,
+       in and one cycle after the first valid cycle, and followed by a
+       cca_abort: the frame completes with its exact time or ends by the
+       abort, with no retry, stamp or radio error (C4)
+   * - test_back_to_back_shortest_template
+     - TMPL_LEN 3, frames of 2 to 22 bytes with every SFD in the cycle
+       after the previous last byte, sync frames among them: queue stamps
+       and overflow against the queue model, and the fitted points exactly
+       on their line (rate zero, network time exact, PHASE_ERR zero) (A1)
+   * - test_relock_step_with_periodic_compare
+     - relock steps of +3 s and −2 s while both compare channels run with a
+       period: fires exact up to the step and none after it, TIME_STEP,
+       both channels disarmed, exact fires after re-arming in the new time,
+       and the locking second point disarms them again (A4, C5)
+   * - test_reset_both_directions_first_cycle
+     - reset while a TX frame waits at the time field or is mid-payload and
+       an RX frame is mid-reception, then an APB write and an SFD in the
+       first cycle after it: reset values, no stamp, and an exact RX stamp
+       and TX frame afterwards
 
 Regression unit
 ---------------
@@ -304,12 +401,84 @@ Each bench prints its coverage at the end of the run.
 Model checking
 --------------
 
-``make model`` runs two Murphi models with rumur, outside CI. The message
-model has three nodes, 3-bit sequences, one frame in flight per receiver
-and HOP_LIMIT 3, and checks one relay per sequence, strictly newer accepted
-sequences, a total acceptance table and deadlock freedom. The pipeline
-model follows one node cycle by cycle from point to applied fit and relay
-release, and checks that no stale point or fit is used. Their
-counterexamples led to the sequence continuation of a re-elected root, the
-relay drop on an out-of-sync fit, the relay memory and the timeout rule of
-the interface specification, and to the 8-bit point id.
+``make model`` runs the Murphi models with rumur, outside CI, on two
+threads (set ``MODEL_THREADS`` to change it). Each run must finish within
+five minutes.
+
+The message model (``model/flood_msgs.m``) has three nodes, 3-bit
+sequences, two syncs in a run, one frame in flight per receiver, one retry
+and HOP_LIMIT 3. Its air keeps the lateness bound of the interface
+specification: a node cannot time out while a copy of a sync that it heard
+at or before its last accepted sync is still in flight or waits to be sent
+at any node. It checks at most one relay per root and sequence at every
+node, strictly newer accepted sequences, a total acceptance table, deadlock
+freedom and that the network drains. ``make model`` runs it a second time
+with copies of the remembered root allowed to arrive however late while
+that root is remembered, and with one timeout, which checks the claim that
+the relay memory alone protects one root. The pipeline model
+(``model/fit_pipeline.m``) follows one node cycle by cycle from point to
+applied fit and relay release, and checks that no stale point or fit is
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - relay memory
+     - air
+     - states
+     - time
+     - result
+   * - flood_msgs
+     - newer only
+     - lateness bound, any number of timeouts
+     - 717,462
+     - 61 s
+     - pass
+   * - flood_msgs_late
+     - newer only
+     - late copies of the remembered root, one timeout
+     - 1,162,866
+     - 83 s
+     - pass
+   * - fit_pipeline
+     -
+     -
+     - 64,667
+     - 1 s
+     - pass
+   * - flood_msgs, by hand
+     - equality
+     - late copies of the remembered root, one timeout
+     - 849,759
+     - 47 s
+     - second relay of one root and sequence
+   * - flood_msgs, by hand
+     - equality
+     - lateness bound, any number of timeouts
+     - 761,026
+     - 60 s
+     - pass
+
+The two runs by hand set RELAY_MEMORY_NEWER to false. The first fails with
+the case that led to the newer-only relay memory: node 1 follows root 0,
+relays sequence 1 and then sequence 2, and times out (it is root-eligible,
+so it becomes root). A late copy of sequence 1, relayed by node 2, makes it
+adopt root 0 again and relay sequence 1 a second time. Node 2, which is not
+root-eligible, gives the same trace through a timeout to unsynced. The second shows that the lateness bound alone
+already excludes that case, so the newer-only memory is what keeps one root
+safe when a copy is later than the bound.
+
+The message model leaves out three syncs in a run (that run passed 16
+million states in four minutes without finishing), two frames in flight per
+receiver, enable and reset, and the root sync period, stagger and backoff
+times, which are free choices. The flood timer can expire up to one unit
+before ROOT_TIMEOUT units after the last accepted sync, while the model
+takes the timeout as at least ROOT_TIMEOUT. That difference is covered by
+the fit delay, because a relay is committed at least 4,003 cycles after
+its sync was first heard.
+
+The counterexamples of these models led to the sequence continuation of a
+re-elected root, the relay drop on an out-of-sync fit, the relay memory and
+its newer-only rule, the timing conditions of the interface specification,
+and to the 8-bit point id.
