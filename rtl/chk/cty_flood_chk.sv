@@ -33,7 +33,11 @@ module cty_flood_chk
     input logic               slot_valid_q,
     input logic               slot_fit_q,
     input logic               backoff_load,
-    input logic  [SLOT_W-1:0] backoff_slots_q
+    input logic  [SLOT_W-1:0] backoff_slots_q,
+
+    // Classification of the received sync
+    input logic sync_take,
+    input logic sync_adopt
 );
 
   // Qualify the properties with a sampled reset
@@ -203,6 +207,24 @@ module cty_flood_chk
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_regress_point.valid |-> flood_regress_point.epoch == flood_all_epoch);
 
+  // A point follows its taken sync and carries that sync's epoch
+  logic               take_q;
+  logic [EPOCH_W-1:0] take_epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q       <= 1'b0;
+      take_epoch_q <= '0;
+    end else begin
+      take_q       <= sync_take;
+      take_epoch_q <= sync_adopt ? flood_all_epoch + 1'b1 : flood_all_epoch;
+    end
+  end
+
+  a_point_take_epoch :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    flood_regress_point.valid |-> take_q && flood_regress_point.epoch == take_epoch_q);
+
   // The point time is read from the held sync fields
   a_point_time_held :
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
@@ -271,5 +293,7 @@ bind cty_flood cty_flood_chk #(
     .slot_valid_q         (slot_valid_q),
     .slot_fit_q           (slot_fit_q),
     .backoff_load         (backoff_load),
-    .backoff_slots_q      (backoff_slots_q)
+    .backoff_slots_q      (backoff_slots_q),
+    .sync_take            (sync_take),
+    .sync_adopt           (sync_adopt)
 );

@@ -14,6 +14,9 @@ module cty_stamp_chk
     input logic                         tx_deferred,
     input logic       [QUEUE_DEPTH-1:0] pending_mask,
     input logic       [QUEUE_DEPTH-1:0] pending_tx_mask,
+    input logic       [QUEUE_DEPTH-1:0] ready_mask,
+    input logic       [QUEUE_DEPTH-1:0] pop_select,
+    input logic                         fcs_ok,
     input logic       [QUEUE_DEPTH-1:0] verdict_hit,
     input logic       [QUEUE_DEPTH-1:0] head_select,
     input logic       [QUEUE_DEPTH-1:0] rx_select,
@@ -41,16 +44,18 @@ module cty_stamp_chk
       .reset_seen(reset_seen)
   );
 
-  logic   [QUEUE_DEPTH-1:0]            released;
-  stamp_t                              sfd_stamp_q;
-  stamp_t [QUEUE_DEPTH-1:0]            expected_q;
-  logic   [QUEUE_DEPTH-1:0]            written_q;
-  stamp_t                              head_expected;
-  stamp_t                              verdict_expected;
-  stamp_t                              verdict_expected_q;
-  logic                                verdict_written_q;
-  logic   [QUEUE_DEPTH-1:0][TAG_W-1:0] tags;
-  stamp_t [QUEUE_DEPTH-1:0]            stamps;
+  logic   [QUEUE_DEPTH-1:0]                  released;
+  stamp_t                                    sfd_stamp_q;
+  stamp_t [QUEUE_DEPTH-1:0]                  expected_q;
+  logic   [QUEUE_DEPTH-1:0]                  written_q;
+  stamp_t                                    head_expected;
+  stamp_t                                    verdict_expected;
+  stamp_t                                    verdict_expected_q;
+  logic                                      verdict_written_q;
+  logic   [QUEUE_DEPTH-1:0][      TAG_W-1:0] tags;
+  stamp_t [QUEUE_DEPTH-1:0]                  stamps;
+  logic   [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] order_q;
+  logic   [QUEUE_DEPTH-1:0]                  head_oldest;
 
   // Collect the legal ways out of pending
   always_comb begin
@@ -82,6 +87,34 @@ module cty_stamp_chk
       end
       verdict_expected_q <= verdict_expected;
       verdict_written_q  <= (verdict_hit & ~written_q) == '0;
+    end
+  end
+
+  // Keep the allocation order, the RX entry ahead of a TX entry of the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        if (rx_select[i] || tx_select[i]) begin
+          for (int unsigned j = 0; j < QUEUE_DEPTH; j++) begin
+            if (j != i) begin
+              order_q[i][j] <= rx_select[i] && tx_select[j];
+              order_q[j][i] <= !(rx_select[i] && tx_select[j]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Find the oldest ready entry
+  always_comb begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      head_oldest[i] = ready_mask[i];
+      for (int unsigned j = 0; j < QUEUE_DEPTH; j++) begin
+        if (j != i && ready_mask[j] && order_q[j][i]) head_oldest[i] = 1'b0;
+      end
     end
   end
 
@@ -160,6 +193,30 @@ module cty_stamp_chk
     ));
   end
 
+  // Let the oldest ready entry leave first, and only with its stamp written
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_select == head_oldest);
+
+  a_ready_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (ready_mask & ~written_q) == '0);
+
+  // Free the entry of a failed frame, and keep a ready entry until it leaves
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_outcome
+    a_fcs_fail_frees :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        verdict_take && !fcs_ok && verdict_hit[i] && !rx_select[i] && !tx_select[i] |=>
+        !pending_mask[i] && !ready_mask[i]);
+
+    a_ready_kept :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        regs_stamp_enable && ready_mask[i] && !pop_select[i] && !rx_select[i] && !tx_select[i] |=>
+        ready_mask[i] && $stable(
+        tags[i]
+    ) && $stable(
+        stamps[i]
+    ));
+  end
+
   // Hand out corrected stamps only, to the host at the head and to flood with the verdict
   a_head_corrected :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -191,6 +248,9 @@ bind cty_stamp cty_stamp_chk u_cty_stamp_chk (
     .tx_deferred      (tx_deferred_q),
     .pending_mask     (pending_mask),
     .pending_tx_mask  (pending_tx_mask),
+    .ready_mask       (ready_mask),
+    .pop_select       (pop_select),
+    .fcs_ok           (rxparse_stamp_verdict.fcs_ok),
     .verdict_hit      (verdict_hit),
     .head_select      (head_select),
     .rx_select        (rx_select),

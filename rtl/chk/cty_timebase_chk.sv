@@ -7,6 +7,8 @@ module cty_timebase_chk
     input logic                 rst_n,
     input local_t               local_time,
     input local_t               network_tick,
+    input nt_t                  network_time,
+    input logic                 relock,
     input logic                 locked,
     input logic                 apply,
     input logic                 step,
@@ -41,18 +43,25 @@ module cty_timebase_chk
   local_t               network_tick_q;
   local_t               apply_at_q;
   logic   [PULSE_W-1:0] pulse_width_q;
+  nt_t                  network_time_q;
+  logic   [   NT_W-1:0] nt_forward;
+
+  localparam logic [NT_W-1:0] NT_FORWARD_MAX = NT_W'(2) << NT_FRAC_W;
 
   assign fit_lead   = fit_apply_at - local_time;
   assign nt_advance = network_tick - network_tick_q;
+  assign nt_forward = network_time - network_time_q;
 
   // Track the previous tick and the newest apply instant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       network_tick_q <= '0;
+      network_time_q <= '0;
       apply_at_q     <= '0;
       pulse_width_q  <= '0;
     end else begin
       network_tick_q <= network_tick;
+      network_time_q <= network_time;
       pulse_width_q  <= pulse_width;
       if (fit_valid) begin
         apply_at_q <= fit_apply_at;
@@ -75,7 +84,14 @@ module cty_timebase_chk
   a_nt_advance :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !step |=> nt_advance <= LOCAL_W'(2));
 
+  a_nt_forward :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !step |=> nt_forward != '0 && nt_forward <= NT_FORWARD_MAX);
+
   // Lock and fit outcome
+  a_lock_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) locked && !relock |=> locked);
+
   a_in_sync_locked :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_sync |-> locked_out);
 
@@ -117,6 +133,8 @@ bind cty_timebase cty_timebase_chk u_timebase_chk (
     .rst_n       (rst_n),
     .local_time  (local_q),
     .network_tick(nt_q.tick),
+    .network_time(nt_q),
+    .relock      (regs_timebase_cmd.relock),
     .locked      (locked_q),
     .apply       (apply),
     .step        (step),
