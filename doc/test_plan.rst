@@ -375,6 +375,123 @@ the regression table, at most one committed relay per root and sequence,
 the fit arriving at least 200 cycles before its apply instant, and the APB
 protocol.
 
+Formal
+------
+
+``make formal`` runs SymbiYosys on every ``dv/formal/*.sby`` file and
+prints one line per proof with its result, its depth and its run time. A
+result other than PASS fails the target. Each proof reads one unit with a
+small harness (``dv/formal/<unit>_formal.sv``) that leaves every input free
+except for the assumptions listed below, and states each property as an
+immediate assertion. Register groups are read through the enable-flop model
+of cty_gated_reg, so every proof has one global clock. The same properties
+are concurrent assertions in the unit's bound checker, so they also run in
+every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - properties
+     - engine
+     - depth
+     - run time
+   * - cty_regs
+     - PREADY low in reset and high in every cycle after the first one out
+       of reset, so every access phase is answered at once; PSLVERR only in
+       an access phase; no command to another unit except from a write
+       access without PSLVERR; PRDATA zero outside a read and on an error;
+       an error access leaves the configuration unchanged
+     - abc pdr
+     - unbounded
+     - 7 s
+   * - cty_regress
+     - a point enters the table only with the current epoch, and every valid
+       slot holds a point of the current epoch; every point gets at most one
+       outcome (fit or drop), and gets it within 3,800 cycles unless a newer
+       point or an epoch change replaces it, so a fit leads its apply
+       instant by at least 200 cycles
+     - smtbmc yices
+     - unbounded (k-induction, 4 steps)
+     - 3 s
+   * - cty_stamp
+     - the queue equals a reference queue built from the rules of the
+       interface specification: every entry keeps its state, direction and
+       tag, a verdict finds exactly one pending entry by its tag, an FCS
+       failure frees that entry alone, a ready entry has its stamp written,
+       stamps are written only into pending entries, the head is the oldest
+       ready entry, and an allocation takes a free entry or else the oldest
+       ready one
+     - smtbmc yices
+     - unbounded (k-induction, 4 steps)
+     - 3 s
+   * - cty_timebase
+     - network time advances by more than zero and at most two ticks in
+       every cycle without a step; a step only while unlocked; lock is kept
+       until a relock
+     - smtbmc bitwuzla
+     - unbounded (k-induction, 2 steps)
+     - 2 s
+   * - cty_flood
+     - a relay of a root and sequence is committed at most once, apart from
+       retries of that frame after a CCA abort; a point follows a taken
+       sync in the next cycle and carries the epoch of that sync and the
+       current epoch
+     - smtbmc yices
+     - unbounded (k-induction, 4 steps)
+     - 3 s
+
+The run times are those printed by ``make formal`` on the shared build
+machine. The concurrent forms are, in cty_regs_chk, a_pready_reset,
+a_pready_after_reset, a_one_response, a_pslverr_access, a_command_write,
+a_error_no_command, a_prdata_idle, a_error_reads_zero and
+a_error_keeps_config; in cty_regress_chk, stale_write_a, stale_entry_a,
+one_outcome_a, outcome_pending_a, outcome_bound_a and fit_margin_a; in
+cty_stamp_chk, a_verdict_found, a_pending_kept, a_fcs_fail_frees,
+a_ready_kept, a_ready_written, a_head_oldest, a_rx_allocated and
+a_tx_allocated; in cty_timebase_chk, a_no_step_locked, a_nt_forward and
+a_lock_kept; and in cty_flood_chk, a_one_relay_commit, a_relay_seq_newer,
+a_point_epoch and a_point_take_epoch.
+
+The harnesses assume only what the interface specification guarantees at
+the unit's inputs, with these exceptions and reductions:
+
+* cty_regs: the host follows APB3 (PENABLE only with PSEL, an access phase
+  after every setup phase, address and data stable through it) and starts
+  an access only after reset.
+* cty_regress: cty_regress_alu is cut, so its test results (range checks,
+  outlier, signs, worst slot) are free in every cycle. The proof covers
+  every path the sequencer can take, but not the values of the rate, the
+  target or the apply instant. The apply instant is checked against the
+  local time by the checker in simulation. The harness bounds the elapsed
+  cycles at each sequencer step by the longest path to that step (2,049
+  cycles to the fit), and proves that bound as part of the proof. Points
+  and epoch changes may arrive in any cycle.
+* cty_stamp: cty_rxparse is included as the source of frame starts and
+  verdicts, with cty_crc16 cut so that any FCS result is possible. The TX
+  unit is modelled by assumptions: a frame ends only by completion, by an
+  accepted cca_abort, or without a tx_start, and completion comes no
+  earlier than 14 cycles after the TX time (time field, correction and
+  FCS). RX SFDs are assumed never to come in two consecutive cycles. The
+  interface specification does not state this, and without it a TX stamp
+  can be lost (see the known issues in the README).
+* cty_timebase: all inputs are free.
+* cty_flood: the TX unit takes every request offered while no frame is in
+  flight, as in cty_tsu, and ends every frame once. The configuration is
+  stable while the node is enabled. For one root and sequence, chosen
+  freely, no copy arrives once the node has timed out or been disabled
+  after relaying it, which is what the ROOT_TIMEOUT rule of the interface
+  specification guarantees, and the syncs of that root carry sequences
+  within 16,384 of it while the node remembers the relay. Without this
+  last assumption a root whose sequence advances by more than 32,768
+  between copies defeats the relay memory, because serial comparison is
+  not transitive.
+
+Every harness also holds the invariants that make its proof inductive (for
+example that the stamp queue order is a strict order, or that the relay
+memory never falls behind the watched sequence). They are asserted and
+proved together with the properties.
+
 Cover points
 ------------
 
