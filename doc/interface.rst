@@ -224,6 +224,10 @@ its two FCS bytes.
 * The PHR can come at the earliest in the cycle after the SFD, and bytes may
   arrive on consecutive cycles.
 * The next SFD can come in the cycle after the last PSDU byte.
+* Two SFDs are at least two cycles apart, because the RX stamp of an SFD is
+  written in the cycle after it and shares one adder with the TX stamp. A
+  demodulator needs a preamble before every SFD, so real SFDs are thousands
+  of cycles apart.
 * An SFD before the previous frame's byte count is complete truncates that
   frame, and it ends as an FCS failure. A byte in the same cycle as an SFD
   still belongs to the previous frame, so an SFD that arrives with a
@@ -608,7 +612,9 @@ Only a reset clears this memory, and epochs, role changes and enable do not
 touch it. A sync of the remembered root schedules no relay unless its
 sequence is newer than the remembered one in the serial sense above. Within
 one root a node therefore never relays a sequence twice, however late a
-copy of it arrives. A copy can only be relayed again if the node has since
+copy of it arrives, provided that the root's sequence has advanced by less
+than 32,768 since the node relayed it, because serial comparison only
+orders sequences within half of the sequence space. A copy can only be relayed again if the node has since
 committed a relay of another root and become unsynced (by a timeout or by
 clearing enable), or if it has been reset. To keep at most one relay per
 sequence in these cases, you must ensure both of the following:
@@ -1382,6 +1388,9 @@ Requests that meet
      - the pending relay is replaced
    * - newer sequence and a committed relay
      - the committed frame ends normally, the new relay follows
+   * - enable cleared and a request taken by the TX builder
+     - the frame is committed and ends by completion or cca_abort, with no
+       retry
    * - cca_abort and the time field reached
      - the abort wins, the frame ends
    * - cca_abort and tx_start

@@ -102,7 +102,6 @@ add up to more than the whole block.
 | The block has 25,447 cells against the limit of under 20,000 (`make synth`). | Two attempts were made: mapping for area with flat synthesis (31,676 to 27,124 cells), then an area pass over every unit (to 25,447). The regression unit, the timebase and the registers are each well above their planned share, and the write-enable multiplexers of about 3,600 flops cost two cells each on a library without enable flops. |
 | `make pnr` has not been run. | Layout runs outside CI and was not started, so routing, DRC, hold and slack with wires are not known. |
 | Line and branch coverage has no make target yet. | Only functional cover points exist. |
-| A TX stamp can be lost when RX SFDs arrive in every cycle from the TX time capture until the frame completes. | The TX stamp write waits while an RX stamp is written, and an RX stamp is written in the cycle after every SFD. The interface specification allows an SFD in every cycle. `make formal` proves the stamp queue with SFDs at least two cycles apart. |
 | Mutant M08 survives. | It changes the reset value of a TX flag that every request clears before it is read, so it cannot change a port. An eqy proof of this was not reached, because the flag's register partition differs at reset. |
 | Nodes whose IDs agree in the low bits get the same election stagger. | The LFSR is seeded with the node ID, and the first draws expose its low bits. Two such nodes elect together and the lower-ID rule then settles them, so a cold start can take one more ROOT_TIMEOUT. |
 | At most one relay per sequence relies on the ROOT_TIMEOUT rule of the interface specification. | A node that times out while older copies of a sequence are still on the air could relay it twice. The relay memory covers the common case. |
