@@ -234,6 +234,10 @@ module cty_stamp_chk
   a_tx_written_first :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(tx_deferred && txins_done));
 
+  // Check the SFD spacing that the shared stamp adder relies on
+  a_sfd_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_take |=> !rx_take);
+
 endmodule
 
 bind cty_stamp cty_stamp_chk u_cty_stamp_chk (
