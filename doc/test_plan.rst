@@ -327,6 +327,35 @@ Corner cases
        an RX frame is mid-reception, then an APB write and an SFD in the
        first cycle after it: reset values, no stamp, and an exact RX stamp
        and TX frame afterwards
+   * - test_ctrl_write_keeps_enable
+     - CTRL writes that leave ENABLE set (ROOT_ELIGIBLE set and cleared, a
+       relock written with the other fields as read), each with a sync
+       classified 22 cycles after the write: the sync is taken, no
+       ROOT_CHANGE, the table and the root are kept, and the fit after the
+       relock steps and locks. A NODE_ID write while disabled sets no
+       interrupt bit
+   * - test_lowered_limit_expires_at_once
+     - SYNC_PERIOD lowered from 1,000 to 4 units about 11 units into a
+       root's period: the next sync is requested in the cycle after the
+       write's access phase and then at the timer expiries of the new
+       period. An unsynced node made root-eligible long after its election
+       time becomes root and requests its sync in the cycle after the CTRL
+       write, continuing its sequence
+   * - test_start_up_window_sweep
+     - one sync frame per enable, classified 32 to 37 cycles after the
+       cycle E in which enable is set: ignored without a count up to
+       E + 34, adopted from E + 35
+   * - test_abort_meets_slot_end
+     - a relay committed and held before tx_start, aborted in the cycle in
+       which a lower-ID root is adopted, a newer sequence is accepted or
+       the node times out, and a root sync aborted in the cycle in which
+       the root adopts a lower-ID root: no retry, no TX_FAIL, only the new
+       relay follows, and its backoff is the next LFSR draw
+   * - test_stamp_queue_sfd_burst
+     - four or five SFD strobes in consecutive cycles after zero to four
+       ready entries, then a good frame: head, entries, tags, STAMP_OVERFLOW
+       and FCS_ERROR against the queue model with each truncated entry freed
+       in the cycle after the truncating SFD
 
 Regression unit
 ---------------

@@ -13,7 +13,14 @@ from cocotb.triggers import Timer  # noqa: E402
 from fractions import Fraction  # noqa: E402
 
 from dv.model.crc import fcs_ok  # noqa: E402
-from dv.model.flood import APPLY_LATENCY, NT_FRAC_BITS, START_UP_STEPS, compare_fires  # noqa: E402
+from dv.model.flood import (  # noqa: E402
+    APPLY_LATENCY,
+    NT_FRAC_BITS,
+    START_UP_STEPS,
+    Lfsr,
+    compare_fires,
+    timer_expiry,
+)
 from dv.model.frames import PAYLOAD_BYTES, SyncFields, Template, air_bytes, build_sync_psdu, with_fcs  # noqa: E402
 from dv.model.regmap import FIELDS, REGISTERS, ROLE_FOLLOWER, ROLE_ROOT, ROLE_UNSYNCED, irq_mask, place  # noqa: E402
 from dv.model.stampq import StampQueue  # noqa: E402
@@ -30,6 +37,8 @@ from dv.model.timing import (  # noqa: E402
 from dv.tb.env import AttemptPlan, TsuEnv  # noqa: E402
 from test_collision_cases import (  # noqa: E402
     ALL_IRQ,
+    LONG_TIMER,
+    NO_RELAY_HOP,
     RX_LATENCY,
     Probe,
     Sender,
@@ -1081,3 +1090,418 @@ async def test_reset_both_directions_first_cycle(dut):
         check_sync_tx(node, attempt.frame, snap, tx_latency=latency)
         await node.disable()
         dut._log.info("%s: reset state exact, RX stamp and TX frame exact after it", phase)
+
+
+# CTRL writes that leave enable as it was
+@cocotb.test(**TIMEOUT)
+async def test_ctrl_write_keeps_enable(dut):
+    """A ROOT_ELIGIBLE change and a relock while enabled keep the epoch, a NODE_ID write while disabled is silent."""
+    env, node = await start_node(dut, 321, -17.0, watchdog_cycles=200_000)
+    await configure_follower(node, irq_enable=ALL_IRQ)
+    snap = await node.snapshot()
+    sender = Sender(node, snap, root=VIRTUAL_ROOT, address=VIRTUAL_SENDER)
+    offset = ticks16(Fraction(70_001, 4))
+
+    # Lock on two points of the virtual root
+    for _ in range(2):
+        point = sender.send(offset)
+        await node.wait_edge(point.apply + 10)
+    status = await read_status(node)
+    assert status["LOCKED"] and status["TABLE_POINTS"] == 2, f"not locked on two points: {status}"
+
+    # Set ROOT_ELIGIBLE with a sync classified 22 cycles after the write
+    await clear_irq(node)
+    write = node.last_edge() + 50
+    point = sender.send(offset, sfd_edge=write - 10)
+    control = node.model.values["CTRL"] | place("ROOT_ELIGIBLE", 1)
+    await access_at(node, write, "CTRL", write=True, data=control)
+    await node.wait_edge(point.apply + 10)
+    irq = await node.read("IRQ_STATUS")
+    status = await read_status(node)
+    dut._log.info("ROOT_ELIGIBLE set while enabled: IRQ_STATUS %#x, %s", irq, status)
+    assert irq & irq_mask("SYNC_ACCEPT"), f"sync after the ROOT_ELIGIBLE write not accepted, IRQ_STATUS {irq:#x}"
+    assert not irq & irq_mask("ROOT_CHANGE", "TIME_STEP"), f"ROOT_ELIGIBLE write: IRQ_STATUS {irq:#x}"
+    wanted = {"LOCKED": 1, "IN_SYNC": 1, "ROLE": ROLE_FOLLOWER, "TABLE_POINTS": 3, "ROOT_ID": VIRTUAL_ROOT}
+    assert status == wanted, f"ROOT_ELIGIBLE write: STATUS {status}, expected {wanted}"
+
+    # Relock with the other fields as read, again with a sync right after the write
+    await clear_irq(node)
+    control = await node.read("CTRL")
+    write = node.last_edge() + 50
+    point = sender.send(offset, sfd_edge=write - 10)
+    await access_at(node, write, "CTRL", write=True, data=control | place("RELOCK", 1))
+    await node.wait_edge(write + 60)
+    status = await read_status(node)
+    dut._log.info("after the relock write: %s", status)
+    wanted = {"LOCKED": 0, "IN_SYNC": 0, "ROLE": ROLE_FOLLOWER, "TABLE_POINTS": 4, "ROOT_ID": VIRTUAL_ROOT}
+    assert status == wanted, f"relock: STATUS {status}, expected {wanted}"
+    await node.wait_edge(point.apply + 10)
+    irq = await node.read("IRQ_STATUS")
+    status = await read_status(node)
+    current = await node.snapshot()
+    dut._log.info("fit after the relock: IRQ_STATUS %#x, %s", irq, status)
+    assert irq & irq_mask("SYNC_ACCEPT", "TIME_STEP", "LOCK") == irq_mask("SYNC_ACCEPT", "TIME_STEP", "LOCK"), (
+        f"fit after the relock did not step and lock, IRQ_STATUS {irq:#x}")
+    assert not irq & irq_mask("ROOT_CHANGE"), f"relock: ROOT_CHANGE raised, IRQ_STATUS {irq:#x}"
+    wanted = {"LOCKED": 1, "IN_SYNC": 1, "ROLE": ROLE_FOLLOWER, "TABLE_POINTS": 4, "ROOT_ID": VIRTUAL_ROOT}
+    assert status == wanted, f"after the relock fit: STATUS {status}, expected {wanted}"
+    assert current.nt == nt_after_step(current.local, offset), f"NT {current.nt:#x} off the line after the step"
+
+    # Clear ROOT_ELIGIBLE while enabled
+    await clear_irq(node)
+    await node.write_field("ROOT_ELIGIBLE", 0)
+    await node.cycles(80)
+    irq = await node.read("IRQ_STATUS")
+    status = await read_status(node)
+    dut._log.info("ROOT_ELIGIBLE cleared while enabled: IRQ_STATUS %#x, %s", irq, status)
+    assert irq == 0, f"ROOT_ELIGIBLE cleared: IRQ_STATUS {irq:#x}"
+    assert status == wanted, f"ROOT_ELIGIBLE cleared: STATUS {status}, expected {wanted}"
+
+    # Change NODE_ID while disabled
+    await node.disable()
+    await node.cycles(20)
+    await clear_irq(node)
+    control = (node.model.values["CTRL"] & ~place("NODE_ID", 0xFFFF)) | place("NODE_ID", 0x0123)
+    await node.write("CTRL", control)
+    await node.cycles(80)
+    irq = await node.read("IRQ_STATUS")
+    status = await read_status(node)
+    readback = await node.read("CTRL")
+    dut._log.info("NODE_ID written while disabled: CTRL %#x, IRQ_STATUS %#x, %s", readback, irq, status)
+    assert readback == control, f"CTRL reads {readback:#x}, expected {control:#x}"
+    assert irq == 0, f"NODE_ID write while disabled raised IRQ_STATUS {irq:#x}"
+    assert status["ROLE"] == ROLE_UNSYNCED, f"NODE_ID write while disabled: STATUS {status}"
+    assert not node.radio.attempts, f"{len(node.radio.attempts)} frames offered"
+
+
+# Flood timer after a lowered limit or a late eligibility
+LONG_PERIOD_UNITS = 1000
+SHORT_PERIOD_UNITS = 4
+ELECTION_UNITS = 8
+
+
+@cocotb.test(**TIMEOUT)
+async def test_lowered_limit_expires_at_once(dut):
+    """SYNC_PERIOD lowered below a root's count requests a sync at once, and late ROOT_ELIGIBLE elects at once."""
+    env, node = await start_node(dut, 322, 12.0, watchdog_cycles=200_000)
+    await node.configure(node_id=NODE_ID, template=Template.default(), tx_latency=TX_LATENCY,
+                         rx_latency=RX_LATENCY, hop_comp=HOP_COMP, backoff=ROOT_BACKOFF,
+                         SYNC_PERIOD=LONG_PERIOD_UNITS, ROOT_TIMEOUT=ELECTION_UNITS)
+    snap = await plain_timebase(node)
+    await node.enable(root_eligible=True)
+
+    # Wait for the first sync of the elected root
+    first = await wait_offer(node, 0, 20_000)
+    request = first.first_edge - 2
+    dut._log.info("first root sync requested at edge %d", request)
+
+    # Lower SYNC_PERIOD about 11 units into the long period
+    write = request + 3000
+    await access_at(node, write, "SYNC_PERIOD", write=True, data=SHORT_PERIOD_UNITS)
+    expected = [write + 1]
+    for _ in range(2):
+        local = timer_expiry(node.local_at(expected[-1], snap), SHORT_PERIOD_UNITS)
+        expected.append(node.edge_of_local(local, snap))
+    attempts = [await wait_offer(node, 1 + index, 20_000) for index in range(3)]
+    await wait_end(node, attempts[-1])
+    seen = [attempt.first_edge - 2 for attempt in attempts]
+    dut._log.info("SYNC_PERIOD written at edge %d: requests at %s, expected %s", write, seen, expected)
+    assert seen == expected, f"root syncs requested at {seen}, expected {expected} after the write at {write}"
+    sequences = [check_sync_tx(node, attempt.frame, snap)[0].seq for attempt in [first] + attempts]
+    assert sequences == list(range(sequences[0], sequences[0] + 4)), f"sequences {sequences}"
+
+    # Enable without ROOT_ELIGIBLE and let the election time pass
+    await node.disable()
+    await node.write_field("ROOT_ELIGIBLE", 0)
+    await node.enable(root_eligible=False)
+    await node.cycles(ELECTION_UNITS * 256 + 2000)
+    count = len(node.radio.attempts)
+    status = await read_status(node)
+    assert count == 4 and status["ROLE"] == ROLE_UNSYNCED, f"{count} frames, STATUS {status} before eligibility"
+
+    # Make the node root-eligible late
+    await clear_irq(node)
+    write = node.last_edge() + 10
+    await access_at(node, write, "CTRL", write=True, data=node.model.values["CTRL"] | place("ROOT_ELIGIBLE", 1))
+    attempt = await wait_offer(node, count, 5000)
+    await wait_end(node, attempt)
+    status = await read_status(node)
+    fields, _ = check_sync_tx(node, attempt.frame, snap)
+    dut._log.info("ROOT_ELIGIBLE written at edge %d: sync seq %d requested at edge %d, %s", write, fields.seq,
+                  attempt.first_edge - 2, status)
+    assert attempt.first_edge - 2 == write + 1, (
+        f"first sync requested at edge {attempt.first_edge - 2}, expected {write + 1}")
+    assert fields.seq == sequences[-1] + 1, f"sequence {fields.seq} after {sequences[-1]}"
+    assert status["ROLE"] == ROLE_ROOT and status["LOCKED"], f"STATUS {status}"
+
+
+# Syncs classified at the end of the start-up
+START_UP_SWEEP = range(START_UP_STEPS - 2, START_UP_STEPS + 4)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_start_up_window_sweep(dut):
+    """A sync classified in E to E + 34 is ignored without a count, one classified after E + 34 is adopted."""
+    env, node = await start_node(dut, 323, 29.0, watchdog_cycles=200_000)
+    await configure_follower(node, enable=False)
+    snap = await node.snapshot()
+    sender = Sender(node, snap, root=VIRTUAL_ROOT, address=VIRTUAL_SENDER)
+    length = len(air_bytes(sender.psdu(1, NO_RELAY_HOP, 0)))
+    outcomes = {}
+    for delay in START_UP_SWEEP:
+        await node.disable()
+        await node.cycles(10)
+        await clear_irq(node)
+
+        # Place the SFD so that the sync is classified `delay` cycles after E
+        access = node.last_edge() + 20
+        enabled = access + 1
+        point = sender.send(ticks16(5000 + delay), sfd_edge=enabled + delay - 2 - length)
+        assert point.last + 2 - enabled == delay and point.sfd >= enabled, "sweep frame misplaced"
+        await access_at(node, access, "CTRL", write=True, data=node.model.values["CTRL"] | place("ENABLE", 1))
+        await node.wait_edge(point.last + 30)
+        irq = await node.read("IRQ_STATUS")
+        status = await read_status(node)
+        taken = bool(irq & irq_mask("SYNC_ACCEPT"))
+        outcomes[delay] = taken
+        dut._log.info("sync classified at E + %d: IRQ_STATUS %#x, %s", delay, irq, status)
+        assert not irq & irq_mask("SYNC_DROP"), f"E + {delay}: SYNC_DROP raised, IRQ_STATUS {irq:#x}"
+        if delay <= START_UP_STEPS:
+            assert status["ROLE"] == ROLE_UNSYNCED and status["TABLE_POINTS"] == 0, f"E + {delay}: STATUS {status}"
+        else:
+            assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == VIRTUAL_ROOT, (
+                f"E + {delay}: STATUS {status}")
+            assert status["TABLE_POINTS"] == 1, f"E + {delay}: STATUS {status}"
+        await drain_queue(node)
+
+    expected = {delay: delay > START_UP_STEPS for delay in START_UP_SWEEP}
+    assert outcomes == expected, f"sync taken by classification cycle {outcomes}, expected {expected}"
+
+
+# Committed frame aborted in the cycle its send slot ends
+LOWER_ROOT = 0x0003
+LOWER_SENDER = 0x0103
+FOLLOWER_ID = 0x0040
+DEMOTED_ID = 0x0022
+RELAY_HOP = 1
+RELAY_TIMEOUT_UNITS = 20
+DRAW_BACKOFF = (8, 4, 3)
+
+
+def offered_fields(node, attempt):
+    """Root, sequence and hop of an offered sync frame, from the bytes taken before the time field."""
+    data = attempt.data()
+    start = 1 + node.model.values["TMPL_LEN"]
+    payload = data[start:start + 5]
+    assert len(payload) == 5, f"attempt at edge {attempt.first_edge} took {len(data)} bytes only"
+    return int.from_bytes(payload[0:2], "little"), int.from_bytes(payload[2:4], "little"), payload[4]
+
+
+async def wait_header(node, attempt, limit=200):
+    """Wait until a held attempt has given every byte before its time field."""
+    deadline = node.last_edge() + limit
+    while len(attempt.taken) < 1 + node.model.values["TMPL_LEN"] + 5:
+        assert node.last_edge() < deadline, f"attempt at edge {attempt.first_edge} stalled before its time field"
+        await node.cycles(1)
+
+
+def relay_offer(point, lfsr):
+    """Edge of the first tx_valid cycle of the relay of a point, with its backoff drawn now."""
+    unit, exponent, _ = DRAW_BACKOFF
+    return point.apply + lfsr.draw(exponent) * unit + 3
+
+
+async def held_relay(node, base_seq, timeout_units):
+    """A locked follower whose relay of a hop-1 sync is committed and held before tx_start."""
+    await node.reset()
+    await configure_follower(node, node_id=FOLLOWER_ID, irq_enable=ALL_IRQ, backoff=DRAW_BACKOFF,
+                             ROOT_TIMEOUT=timeout_units)
+    lfsr = Lfsr(FOLLOWER_ID)
+    lfsr.start_up(DRAW_BACKOFF[1])
+    snap = await node.snapshot()
+    sender = Sender(node, snap, root=VIRTUAL_ROOT, address=VIRTUAL_SENDER)
+    sender.seq = base_seq
+    offset = ticks16(12_345)
+    for _ in range(2):
+        point = sender.send(offset)
+        await node.wait_edge(point.apply + 10)
+    node.radio.plan(AttemptPlan(start=False))
+    point = sender.send(offset, hop=RELAY_HOP)
+    offer = relay_offer(point, lfsr)
+    attempt = await wait_offer(node, len(node.radio.attempts), APPLY_LATENCY + 2000)
+    await wait_header(node, attempt)
+    assert offered_fields(node, attempt) == (VIRTUAL_ROOT, sender.seq, RELAY_HOP + 1), (
+        f"offered {offered_fields(node, attempt)}")
+    assert attempt.first_edge == offer, f"relay offered at edge {attempt.first_edge}, expected {offer}"
+    return snap, sender, offset, point, attempt, lfsr
+
+
+async def abort_and_follow(node, attempt, abort_edge, until_edge, label):
+    """Abort the held frame at abort_edge; returns every later attempt up to until_edge and the status."""
+    count = len(node.radio.attempts)
+    node.radio.pulse(abort_edge, cca_abort=True)
+    await node.wait_edge(until_edge)
+    assert attempt.aborted and attempt.abort_edge == abort_edge, (
+        f"{label}: held frame not aborted at edge {abort_edge} (aborted {attempt.aborted} at {attempt.abort_edge})")
+    later = node.radio.attempts[count:]
+    for other in later:
+        await wait_end(node, other)
+    fields = [(offered_fields(node, other), other.first_edge) for other in later]
+    irq = await node.read("IRQ_STATUS")
+    status = await read_status(node)
+    node.log.info("%s: abort at edge %d, later attempts %s, IRQ_STATUS %#x, %s", label, abort_edge,
+                  [(hex(root), seq, hop, edge) for (root, seq, hop), edge in fields], irq, status)
+    assert irq & irq_mask("CCA_ABORT"), f"{label}: CCA_ABORT not raised"
+    assert not irq & irq_mask("TX_FAIL"), f"{label}: TX_FAIL raised"
+    return fields, status
+
+
+@cocotb.test(**TIMEOUT)
+async def test_abort_meets_slot_end(dut):
+    """A cca_abort in the cycle a committed frame's slot is replaced or dropped gives no retry and no draw."""
+    env, node = await start_node(dut, 324, -23.0, watchdog_cycles=400_000)
+
+    # Adopt a lower-ID root in the abort cycle of a committed relay
+    snap, sender, offset, point, attempt, lfsr = await held_relay(node, 100, LONG_TIMER // 256)
+    lower = Sender(node, snap, root=LOWER_ROOT, address=LOWER_SENDER)
+    lower.seq = 150
+    adopted = lower.send(offset, hop=RELAY_HOP)
+    offer = relay_offer(adopted, lfsr)
+    fields, status = await abort_and_follow(node, attempt, adopted.last + 2, adopted.apply + 3000, "lower root")
+    assert fields == [((LOWER_ROOT, lower.seq, RELAY_HOP + 1), offer)], (
+        f"lower root: attempts {fields}, expected the new relay at edge {offer}")
+    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == LOWER_ROOT, f"lower root: STATUS {status}"
+
+    # Accept a newer sequence in the abort cycle
+    snap, sender, offset, point, attempt, lfsr = await held_relay(node, 200, LONG_TIMER // 256)
+    newer = sender.send(offset, hop=RELAY_HOP)
+    offer = relay_offer(newer, lfsr)
+    fields, status = await abort_and_follow(node, attempt, newer.last + 2, newer.apply + 3000, "newer sequence")
+    assert fields == [((VIRTUAL_ROOT, sender.seq, RELAY_HOP + 1), offer)], (
+        f"newer sequence: attempts {fields}, expected the new relay at edge {offer}")
+    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == VIRTUAL_ROOT, f"newer sequence: STATUS {status}"
+
+    # Time out to unsynced in the abort cycle, then take a new sync to see the next draw
+    snap, sender, offset, point, attempt, lfsr = await held_relay(node, 300, RELAY_TIMEOUT_UNITS)
+    timeout = node.edge_of_local(timer_expiry(node.local_at(point.last + 2, snap), RELAY_TIMEOUT_UNITS), snap)
+    assert timeout > node.last_edge() + 4, f"timeout at edge {timeout} comes before the abort can be placed"
+    fields, status = await abort_and_follow(node, attempt, timeout, timeout + 3000, "timeout")
+    assert fields == [], f"timeout: attempts {fields}"
+    assert status["ROLE"] == ROLE_UNSYNCED, f"timeout: STATUS {status}"
+    lfsr.draw(DRAW_BACKOFF[1])
+    again = sender.send(offset, hop=RELAY_HOP)
+    offer = relay_offer(again, lfsr)
+    attempt = await wait_offer(node, len(node.radio.attempts), APPLY_LATENCY + 2000)
+    await wait_end(node, attempt)
+    dut._log.info("relay after the timeout offered at edge %d, expected %d", attempt.first_edge, offer)
+    assert (offered_fields(node, attempt), attempt.first_edge) == ((VIRTUAL_ROOT, sender.seq, RELAY_HOP + 1), offer), (
+        f"after the timeout: relay {offered_fields(node, attempt)} at edge {attempt.first_edge}, expected {offer}")
+
+    # Adopt a lower-ID root in the abort cycle of the node's own root sync
+    await node.reset()
+    await node.configure(node_id=DEMOTED_ID, template=Template.default(), tx_latency=TX_LATENCY,
+                         rx_latency=RX_LATENCY, hop_comp=HOP_COMP, backoff=DRAW_BACKOFF, hop_limit=8,
+                         irq_enable=ALL_IRQ, SYNC_PERIOD=LONG_TIMER // 256, ROOT_TIMEOUT=ELECTION_UNITS)
+    lfsr = Lfsr(DEMOTED_ID)
+    lfsr.start_up(DRAW_BACKOFF[1])
+    snap = await plain_timebase(node)
+    node.radio.plan(AttemptPlan(start=False))
+    await node.enable(root_eligible=True)
+    attempt = await wait_offer(node, len(node.radio.attempts), 20_000)
+    await wait_header(node, attempt)
+    own = offered_fields(node, attempt)
+    assert own[0] == DEMOTED_ID and own[2] == 0, f"root sync offered as {own}"
+
+    # Lengthen ROOT_TIMEOUT so that the demoted node stays a follower
+    await node.write("ROOT_TIMEOUT", LONG_TIMER // 256)
+    lower = Sender(node, snap, root=VIRTUAL_ROOT, address=VIRTUAL_SENDER)
+    lower.seq = 400
+    adopted = lower.send(0, hop=RELAY_HOP)
+    offer = relay_offer(adopted, lfsr)
+    fields, status = await abort_and_follow(node, attempt, adopted.last + 2, adopted.apply + 3000, "root demoted")
+    assert fields == [((VIRTUAL_ROOT, lower.seq, RELAY_HOP + 1), offer)], (
+        f"root demoted: attempts {fields}, own sync {own}, expected the new relay at edge {offer}")
+    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == VIRTUAL_ROOT, f"root demoted: STATUS {status}"
+
+
+# Stamp queue under back-to-back SFD strobes
+# Ready entries before the burst, SFD strobes in consecutive cycles, cycles from the last strobe to the good SFD
+SFD_BURSTS = ((0, 5, 1), (2, 4, 1), (3, 5, 3), (4, 5, 1), (4, 4, 4))
+
+
+def burst_model(queue, strobes, good_last):
+    """Apply strobes (edge, tag, stamp), the last one a good frame ending at good_last, to the model queue.
+
+    Each frame but the last is truncated by the next strobe and freed in the cycle after it.
+    """
+    frees = {strobes[index + 1][0] + 1: strobes[index][1] for index in range(len(strobes) - 1)}
+    allocations = {edge: (tag, stamp) for edge, tag, stamp in strobes}
+    for edge in range(strobes[0][0], good_last + 2):
+        free = [(False, frees[edge])] if edge in frees else []
+        ready = [(False, strobes[-1][1])] if edge == good_last + 1 else []
+        queue.cycle(ready=ready, free=free, rx_alloc=allocations.get(edge))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_stamp_queue_sfd_burst(dut):
+    """SFD strobes in consecutive cycles truncate each other, and the queue matches the model."""
+    env, node = await start_node(dut, 325, -41.0, watchdog_cycles=200_000)
+    rng = random.Random(325)
+    await configure_follower(node, irq_enable=ALL_IRQ)
+    snap = await node.snapshot()
+
+    async def good_frame():
+        sfd = node.last_edge() + 6
+        phase = rng.randrange(64)
+        last = node.rx.send_frame(sfd, air_bytes(data_frame(20, rng.randrange(256))), phase)
+        await node.wait_edge(last + 6)
+        return rx_stamp(node.local_at(sfd, snap), phase, RX_LATENCY)
+
+    for ready_count, burst, gap in SFD_BURSTS:
+        label = f"{ready_count} ready, {burst} strobes, good SFD {gap} after"
+
+        # Learn the tag counter from one frame
+        stamp = await good_frame()
+        entries = await drain_queue(node)
+        assert [(is_tx, value) for is_tx, _, value in entries] == [(0, stamp)], f"{label}: queue {entries}"
+        tag = entries[0][1]
+
+        # Fill the queue with ready entries
+        queue = StampQueue()
+        for _ in range(ready_count):
+            tag = (tag + 1) % 16
+            stamp = await good_frame()
+            queue.cycle(rx_alloc=(tag, stamp))
+            queue.cycle(ready=[(False, tag)])
+        await clear_irq(node)
+
+        # Drive the strobes, then a good frame
+        first = node.last_edge() + 8
+        strobes = []
+        for index in range(burst + 1):
+            edge = first + index if index < burst else first + burst - 1 + gap
+            phase = rng.randrange(64)
+            tag = (tag + 1) % 16
+            strobes.append((edge, tag, rx_stamp(node.local_at(edge, snap), phase, RX_LATENCY)))
+            if index < burst:
+                node.rx.schedule(edge, sfd=True, phase=phase)
+            else:
+                last = node.rx.send_frame(edge, air_bytes(data_frame(24, rng.randrange(256))), phase)
+        burst_model(queue, strobes, last)
+        await node.wait_edge(last + 8)
+
+        # Check the head, the interrupt bits and every entry
+        head = (await node.read("STAMP_LO"), await node.read("STAMP_HI"))
+        irq = await node.read("IRQ_STATUS")
+        entries = await drain_queue(node)
+        wanted = [(int(entry.is_tx), entry.tag, entry.stamp) for entry in queue.entries]
+        dut._log.info("%s: head %#x %#x, IRQ_STATUS %#x, entries %s", label, head[0], head[1], irq,
+                      [(is_tx, value, hex(stamp)) for is_tx, value, stamp in entries])
+        assert head == queue.head_registers(), (
+            f"{label}: head {head[0]:#x} {head[1]:#x}, model {queue.head_registers()[0]:#x} "
+            f"{queue.head_registers()[1]:#x}")
+        assert entries == wanted, f"{label}: entries {entries}, model {wanted}"
+        assert irq & irq_mask("FCS_ERROR", "STAMP_READY") == irq_mask("FCS_ERROR", "STAMP_READY"), (
+            f"{label}: IRQ_STATUS {irq:#x}")
+        assert bool(irq & irq_mask("STAMP_OVERFLOW")) == bool(queue.overflows), (
+            f"{label}: STAMP_OVERFLOW {bool(irq & irq_mask('STAMP_OVERFLOW'))}, model overflows {queue.overflows}")
