@@ -351,6 +351,10 @@ Corner cases
        the node times out, and a root sync aborted in the cycle in which
        the root adopts a lower-ID root: no retry, no TX_FAIL, only the new
        relay follows, and its backoff is the next LFSR draw
+   * - test_abort_before_slot_end
+     - the same four cases with the cca_abort one cycle before the slot
+       ends: the abort takes its retry draw, the slot end cancels the
+       retry, and the new relay's backoff is the draw after it
    * - test_stamp_queue_sfd_burst
      - four or five SFD strobes in consecutive cycles after zero to four
        ready entries, then a good frame: head, entries, tags, STAMP_OVERFLOW

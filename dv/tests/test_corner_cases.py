@@ -1356,48 +1356,60 @@ async def abort_and_follow(node, attempt, abort_edge, until_edge, label):
     return fields, status
 
 
-@cocotb.test(**TIMEOUT)
-async def test_abort_meets_slot_end(dut):
-    """A cca_abort in the cycle a committed frame's slot is replaced or dropped gives no retry and no draw."""
-    env, node = await start_node(dut, 324, -23.0, watchdog_cycles=400_000)
+async def aborts_around_slot_end(node, early):
+    """Abort committed frames in the cycle their slot ends, or `early` cycles before it.
+
+    An early abort still has its slot, so it takes a retry draw that the
+    slot end then cancels, and the new relay's backoff is the draw after it.
+    """
+    def retry_draw(lfsr):
+        if early:
+            lfsr.draw(DRAW_BACKOFF[1])
 
     # Adopt a lower-ID root in the abort cycle of a committed relay
+    label = f"lower root, abort {early} cycles early"
     snap, sender, offset, point, attempt, lfsr = await held_relay(node, 100, LONG_TIMER // 256)
     lower = Sender(node, snap, root=LOWER_ROOT, address=LOWER_SENDER)
     lower.seq = 150
     adopted = lower.send(offset, hop=RELAY_HOP)
+    retry_draw(lfsr)
     offer = relay_offer(adopted, lfsr)
-    fields, status = await abort_and_follow(node, attempt, adopted.last + 2, adopted.apply + 3000, "lower root")
+    fields, status = await abort_and_follow(node, attempt, adopted.last + 2 - early, adopted.apply + 3000, label)
     assert fields == [((LOWER_ROOT, lower.seq, RELAY_HOP + 1), offer)], (
-        f"lower root: attempts {fields}, expected the new relay at edge {offer}")
-    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == LOWER_ROOT, f"lower root: STATUS {status}"
+        f"{label}: attempts {fields}, expected the new relay at edge {offer}")
+    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == LOWER_ROOT, f"{label}: STATUS {status}"
 
     # Accept a newer sequence in the abort cycle
+    label = f"newer sequence, abort {early} cycles early"
     snap, sender, offset, point, attempt, lfsr = await held_relay(node, 200, LONG_TIMER // 256)
     newer = sender.send(offset, hop=RELAY_HOP)
+    retry_draw(lfsr)
     offer = relay_offer(newer, lfsr)
-    fields, status = await abort_and_follow(node, attempt, newer.last + 2, newer.apply + 3000, "newer sequence")
+    fields, status = await abort_and_follow(node, attempt, newer.last + 2 - early, newer.apply + 3000, label)
     assert fields == [((VIRTUAL_ROOT, sender.seq, RELAY_HOP + 1), offer)], (
-        f"newer sequence: attempts {fields}, expected the new relay at edge {offer}")
-    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == VIRTUAL_ROOT, f"newer sequence: STATUS {status}"
+        f"{label}: attempts {fields}, expected the new relay at edge {offer}")
+    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == VIRTUAL_ROOT, f"{label}: STATUS {status}"
 
     # Time out to unsynced in the abort cycle, then take a new sync to see the next draw
+    label = f"timeout, abort {early} cycles early"
     snap, sender, offset, point, attempt, lfsr = await held_relay(node, 300, RELAY_TIMEOUT_UNITS)
     timeout = node.edge_of_local(timer_expiry(node.local_at(point.last + 2, snap), RELAY_TIMEOUT_UNITS), snap)
-    assert timeout > node.last_edge() + 4, f"timeout at edge {timeout} comes before the abort can be placed"
-    fields, status = await abort_and_follow(node, attempt, timeout, timeout + 3000, "timeout")
-    assert fields == [], f"timeout: attempts {fields}"
-    assert status["ROLE"] == ROLE_UNSYNCED, f"timeout: STATUS {status}"
+    assert timeout > node.last_edge() + 4 + early, f"timeout at edge {timeout} comes before the abort can be placed"
+    fields, status = await abort_and_follow(node, attempt, timeout - early, timeout + 3000, label)
+    assert fields == [], f"{label}: attempts {fields}"
+    assert status["ROLE"] == ROLE_UNSYNCED, f"{label}: STATUS {status}"
+    retry_draw(lfsr)
     lfsr.draw(DRAW_BACKOFF[1])
     again = sender.send(offset, hop=RELAY_HOP)
     offer = relay_offer(again, lfsr)
     attempt = await wait_offer(node, len(node.radio.attempts), APPLY_LATENCY + 2000)
     await wait_end(node, attempt)
-    dut._log.info("relay after the timeout offered at edge %d, expected %d", attempt.first_edge, offer)
+    node.log.info("%s: relay after the timeout offered at edge %d, expected %d", label, attempt.first_edge, offer)
     assert (offered_fields(node, attempt), attempt.first_edge) == ((VIRTUAL_ROOT, sender.seq, RELAY_HOP + 1), offer), (
-        f"after the timeout: relay {offered_fields(node, attempt)} at edge {attempt.first_edge}, expected {offer}")
+        f"{label}: relay {offered_fields(node, attempt)} at edge {attempt.first_edge}, expected {offer}")
 
     # Adopt a lower-ID root in the abort cycle of the node's own root sync
+    label = f"root demoted, abort {early} cycles early"
     await node.reset()
     await node.configure(node_id=DEMOTED_ID, template=Template.default(), tx_latency=TX_LATENCY,
                          rx_latency=RX_LATENCY, hop_comp=HOP_COMP, backoff=DRAW_BACKOFF, hop_limit=8,
@@ -1410,18 +1422,33 @@ async def test_abort_meets_slot_end(dut):
     attempt = await wait_offer(node, len(node.radio.attempts), 20_000)
     await wait_header(node, attempt)
     own = offered_fields(node, attempt)
-    assert own[0] == DEMOTED_ID and own[2] == 0, f"root sync offered as {own}"
+    assert own[0] == DEMOTED_ID and own[2] == 0, f"{label}: root sync offered as {own}"
 
     # Lengthen ROOT_TIMEOUT so that the demoted node stays a follower
     await node.write("ROOT_TIMEOUT", LONG_TIMER // 256)
     lower = Sender(node, snap, root=VIRTUAL_ROOT, address=VIRTUAL_SENDER)
     lower.seq = 400
     adopted = lower.send(0, hop=RELAY_HOP)
+    retry_draw(lfsr)
     offer = relay_offer(adopted, lfsr)
-    fields, status = await abort_and_follow(node, attempt, adopted.last + 2, adopted.apply + 3000, "root demoted")
+    fields, status = await abort_and_follow(node, attempt, adopted.last + 2 - early, adopted.apply + 3000, label)
     assert fields == [((VIRTUAL_ROOT, lower.seq, RELAY_HOP + 1), offer)], (
-        f"root demoted: attempts {fields}, own sync {own}, expected the new relay at edge {offer}")
-    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == VIRTUAL_ROOT, f"root demoted: STATUS {status}"
+        f"{label}: attempts {fields}, own sync {own}, expected the new relay at edge {offer}")
+    assert status["ROLE"] == ROLE_FOLLOWER and status["ROOT_ID"] == VIRTUAL_ROOT, f"{label}: STATUS {status}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_abort_meets_slot_end(dut):
+    """A cca_abort in the cycle a committed frame's slot is replaced or dropped gives no retry and no draw."""
+    env, node = await start_node(dut, 324, -23.0, watchdog_cycles=400_000)
+    await aborts_around_slot_end(node, 0)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_abort_before_slot_end(dut):
+    """A cca_abort one cycle before the slot ends takes its retry draw, and only the new relay follows."""
+    env, node = await start_node(dut, 326, 17.0, watchdog_cycles=400_000)
+    await aborts_around_slot_end(node, 1)
 
 
 # Stamp queue under back-to-back SFD strobes
