@@ -634,11 +634,13 @@ points, but relays none of its syncs until their sequence is newer than the
 remembered one (at most 32,769 sync periods) or until it commits a relay of
 another root.
 
-A CCA abort retries the same frame after a new backoff counted from the
-abort. A committed frame gets no retry once its send slot has been replaced
-or dropped, that is after a newer accepted sync, a new epoch (an adopted
-root, a timeout, a demotion or enable cleared) or a dropped fit, and this
-holds when that event falls in the cycle of the abort. A node that stops
+A CCA abort retries the same frame after a new backoff. The retry is
+decided, and its backoff drawn and counted, from the cycle after the one in
+which ``radio_tsu_cca_abort`` is sampled. A committed frame gets no retry
+once its send slot has been replaced or dropped, that is after a newer
+accepted sync, a new epoch (an adopted root, a timeout, a demotion or enable
+cleared) or a dropped fit, and this holds when that event falls in the
+cycle of the abort or in the cycle after it. A node that stops
 being root therefore never retries its own root sync, and at most one LFSR
 draw is taken in any cycle. A relay retry waits again for in-sync status, and a root sync retry
 waits only for its backoff. After MAX_RETRIES retries the frame is dropped
@@ -657,7 +659,7 @@ There is at most one draw per cycle. Draws are taken for:
   root-eligible or not, and when a follower times out to unsynced;
 * a relay backoff, when the relay is scheduled at the accepted frame, even
   if the relay is dropped later;
-* a retry backoff, at the abort.
+* a retry backoff, in the cycle after the abort.
 
 Because of the 34 steps of the start-up, a stagger of two or more bits
 depends on every bit of NODE_ID. For every BACKOFF_EXP e from 1 to 5 the

@@ -1359,11 +1359,14 @@ async def abort_and_follow(node, attempt, abort_edge, until_edge, label):
 async def aborts_around_slot_end(node, early):
     """Abort committed frames in the cycle their slot ends, or `early` cycles before it.
 
-    An early abort still has its slot, so it takes a retry draw that the
-    slot end then cancels, and the new relay's backoff is the draw after it.
+    The retry is decided in the cycle after the abort strobe. An abort two or
+    more cycles early still has its slot then, so it takes a retry draw that
+    the slot end cancels, and the new relay's backoff is the draw after it.
+    An abort one cycle early is decided in the cycle the slot ends, so it
+    takes no draw.
     """
     def retry_draw(lfsr):
-        if early:
+        if early > 1:
             lfsr.draw(DRAW_BACKOFF[1])
 
     # Adopt a lower-ID root in the abort cycle of a committed relay
@@ -1446,9 +1449,10 @@ async def test_abort_meets_slot_end(dut):
 
 @cocotb.test(**TIMEOUT)
 async def test_abort_before_slot_end(dut):
-    """A cca_abort one cycle before the slot ends takes its retry draw, and only the new relay follows."""
-    env, node = await start_node(dut, 326, 17.0, watchdog_cycles=400_000)
-    await aborts_around_slot_end(node, 1)
+    """A cca_abort one cycle before the slot ends takes no retry draw, two cycles before takes one."""
+    env, node = await start_node(dut, 326, 17.0, watchdog_cycles=800_000)
+    for early in (1, 2):
+        await aborts_around_slot_end(node, early)
 
 
 # Stamp queue under back-to-back SFD strobes
