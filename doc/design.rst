@@ -191,10 +191,14 @@ the newest point, which is 0.005 tick at 40 ppm and 0.06 tick at 480 ppm.
      - 33 bits
      - 1/64 tick
      - o modulo 2\ :sup:`33`, one bit above the dy range
+   * - o of the newest point
+     - 54 bits
+     - 1/64 tick
+     - o modulo 2\ :sup:`54`, for the offset jump test
    * - dx
      - 27 bits signed
      - 2\ :sup:`7` ticks
-     - ±2\ :sup:`33` ticks, above the default AGE_LIMIT of 100 s
+     - ±2\ :sup:`33` ticks, which is AGE_LIMIT 0x2_0000
    * - dy
      - 32 bits signed
      - 1/64 tick
@@ -227,6 +231,31 @@ the newest point, which is 0.005 tick at 40 ppm and 0.06 tick at 480 ppm.
      - 64 bits
      - 2\ :sup:`-16` tick
      - the 48.16 target of the fit
+
+The table widths hold because a point never stays long or far from the
+newest. A completed sum pass removes every point whose 28-bit difference
+does not fit dx, or is older than AGE_LIMIT, so every point that is left is
+at most 2\ :sup:`33` ticks older than the newest. The first of these tests
+is what makes every AGE_LIMIT above 0x2_0000 act as 0x2_0000, so the limit
+needs no clamp of its own. The next point
+of the same epoch follows within ROOT_TIMEOUT, at most 2\ :sup:`32` ticks
+plus one frame, because a root timeout changes the epoch and flushes the
+table. The oldest point is then less than 2\ :sup:`34` ticks old, which the
+signed 28-bit difference still holds, so x cannot alias.
+
+The offsets follow the same pattern. After a sum pass every point is within
+2\ :sup:`31` of the newest offset, and a new point 2\ :sup:`32` or more away
+from the previous newest flushes the table, so the true difference from any
+older point stays below 2\ :sup:`32` + 2\ :sup:`31`. Taken modulo
+2\ :sup:`33`, a difference of 2\ :sup:`32` or more lands at 2\ :sup:`31`
+or more in magnitude, where the point is dropped. The jump test is made in
+the cycle after the write (the START step), on the one adder, as the new
+full offset, parked in the x accumulator by the write, minus the previous
+newest offset. The 54-bit register of the newest offset then takes the new
+offset over. A second point written in that very cycle is compared with the
+first, but the first is not compared with its own predecessor. Points come
+from sync frames thousands of cycles apart, so this cannot happen in the
+block.
 
 The number of dropped x bits and the offset unit were chosen by applying
 the truncations in NumPy to the scenarios of the numerics test
@@ -293,9 +322,12 @@ enables or load every cycle, and stay plain flops.
    * - table row (eight groups)
      - 61 each
      - a point written to that slot
-   * - newest point x, T and o
-     - 151
+   * - newest point x and T
+     - 118
      - a point written
+   * - newest point offset
+     - 54
+     - the START step of a new point
    * - newest point epoch, id and slot, next write slot
      - 22
      - a point written

@@ -668,8 +668,20 @@ with o = T − x.
   are dropped first. The test is made on x truncated to units of 2\ :sup:`7`
   ticks, so a point is dropped when ⌊x\ :sub:`new`/2\ :sup:`7`⌋ − ⌊x/2\ :sup:`7`⌋
   exceeds AGE_LIMIT × 2\ :sup:`9`, which keeps the limit to within
-  128 ticks. A point whose offset differs from the newest by more
-  than ±2\ :sup:`31`/64 ticks is dropped.
+  128 ticks. Every AGE_LIMIT above 0x2_0000 acts as 0x2_0000
+  (2\ :sup:`33` ticks, about 107 s), the largest age that the fit's x
+  differences hold.
+* Offsets are compared in 1/64 tick, as ⌊T × 64⌋ − x × 64 modulo
+  2\ :sup:`54`, with differences taken as signed. A point whose offset
+  differs from the newest by 2\ :sup:`31`/64 ticks (about 0.42 s) or more
+  is dropped.
+* When a new point's offset differs from the offset of the point written
+  before it by 2\ :sup:`32`/64 ticks (about 0.84 s) or more, the older
+  points are flushed from the table before its fit and the new point is
+  kept, as after an
+  epoch change but without one. This happens when a root restarts with its
+  network time near zero while its sequence still counts as newer, so that
+  its syncs are accepted in the same epoch.
 * The fit uses x in the same units of 2\ :sup:`7` ticks and the offsets in
   1/64 tick. The rate and the target then agree with a float64 least-squares
   fit of the exact points to within the numerics targets (rate within
@@ -1076,7 +1088,8 @@ reads zero).
      - AGE_LIMIT
      - RW
      - 0x1_DCD6
-     - units of 2\ :sup:`16` ticks (default about 100 s)
+     - units of 2\ :sup:`16` ticks (default about 100 s), and values
+       above 0x2_0000 act as 0x2_0000
    * - LIMITS
      - 15:0
      - OUTLIER_LIMIT

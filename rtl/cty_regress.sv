@@ -44,6 +44,7 @@ module cty_regress
   logic      [     SLOT_W-1:0] slot;
   logic      [   POINTS_W-1:0] points;
   logic                        entry_drop;
+  logic                        offset_flush;
   logic                        suspect_drop;
   logic                        worst_drop;
   logic                        pair_keep;
@@ -56,6 +57,7 @@ module cty_regress
   logic                        no_spread;
   logic                        dx_wide;
   logic                        dy_wide;
+  logic                        offset_far;
   logic                        rate_fits;
   logic                        residual_worse;
   logic                        outlier;
@@ -128,6 +130,13 @@ module cty_regress
       if (write_slot_q == suspect_slot_q) suspect_d = 1'b0;
     end
 
+    // Keep only the newest point after an offset jump
+    if (offset_flush) begin
+      valid_d             = '0;
+      valid_d[ref_slot_q] = 1'b1;
+      suspect_d           = 1'b0;
+    end
+
     if (entry_drop) valid_d[slot] = 1'b0;
     if (worst_drop) valid_d[worst_slot] = 1'b0;
     if (suspect_drop) begin
@@ -173,6 +182,7 @@ module cty_regress
       .no_spread     (no_spread),
       .dx_wide       (dx_wide),
       .dy_wide       (dy_wide),
+      .offset_far    (offset_far),
       .rate_fits     (rate_fits),
       .residual_worse(residual_worse),
       .sign_n        (sign_n),
@@ -181,6 +191,7 @@ module cty_regress
       .slot          (slot),
       .points        (points),
       .entry_drop    (entry_drop),
+      .offset_flush  (offset_flush),
       .suspect_drop  (suspect_drop),
       .worst_drop    (worst_drop),
       .pair_keep     (pair_keep),
@@ -205,6 +216,7 @@ module cty_regress
       .no_spread     (no_spread),
       .dx_wide       (dx_wide),
       .dy_wide       (dy_wide),
+      .offset_far    (offset_far),
       .rate_fits     (rate_fits),
       .residual_worse(residual_worse),
       .outlier       (outlier),

@@ -21,6 +21,7 @@ module cty_regress_alu
     output logic                   no_spread,
     output logic                   dx_wide,
     output logic                   dy_wide,
+    output logic                   offset_far,
     output logic                   rate_fits,
     output logic                   residual_worse,
     output logic                   outlier,
@@ -36,7 +37,7 @@ module cty_regress_alu
   // Newest point
   logic   [           STAMP_W-1:0] ref_x_q;
   logic   [        AIR_TIME_W-1:0] ref_t_q;
-  logic   [            OMOD_W-1:0] ref_o_q;
+  logic   [           STAMP_W-1:0] ref_o_q;
   local_t                          apply_q;
   local_t                          apply_d;
   logic                            apply_en;
@@ -79,13 +80,25 @@ module cty_regress_alu
 
   // Newest point registers
   cty_gated_reg #(
-      .WIDTH(STAMP_W + AIR_TIME_W + OMOD_W)
+      .WIDTH(STAMP_W + AIR_TIME_W)
   ) u_ref (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (point_write),
-      .d    ({point_stamp, point_time, sum[OMOD_W-1:0]}),
-      .q    ({ref_x_q, ref_t_q, ref_o_q})
+      .d    ({point_stamp, point_time}),
+      .q    ({ref_x_q, ref_t_q})
+  );
+
+  // Take the full offset over from x one cycle after the write. It is still
+  // the previous point's offset in that cycle, for the distance check.
+  cty_gated_reg #(
+      .WIDTH(STAMP_W)
+  ) u_ref_o (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ctrl.ref_load),
+      .d    (x_q[STAMP_W-1:0]),
+      .q    (ref_o_q)
   );
 
   assign point_offset = sum[OMOD_W-1:0];
@@ -114,7 +127,7 @@ module cty_regress_alu
       P_MP:      p_operand = {{(ACC_W - MP_W) {mp[MP_W-1]}}, mp};
       P_SY:      p_operand = {{(ACC_W - SY_W) {sy_q[SY_W-1]}}, sy_q};
       P_APPLY:   p_operand = {apply_q, FRAC_W'(0)};
-      P_POINT_T: p_operand = ACC_W'(point_time[OFFSET_LSB+:OMOD_W]);
+      P_POINT_T: p_operand = ACC_W'(point_time[OFFSET_LSB+:STAMP_W]);
       default:   p_operand = '0;
     endcase
   end
@@ -127,7 +140,7 @@ module cty_regress_alu
       Q_AGE:      q_operand = ACC_W'({cfg.age_limit, (AGE_UNIT_SHIFT - X_DROP_W)'(0)});
       Q_S1:       q_operand = {{(ACC_W - S1_W) {s1_q[S1_W-1]}}, s1_q};
       Q_RATE:     q_operand = {{(ACC_W - RATE_W) {rate_q[RATE_W-1]}}, rate_q};
-      Q_POINT_X:  q_operand = ACC_W'(point_stamp[OMOD_W-1:0]);
+      Q_POINT_X:  q_operand = ACC_W'(point_stamp);
       Q_DELAY:    q_operand = {LOCAL_W'(APPLY_DELAY), FRAC_W'(0)};
       Q_REF_X:    q_operand = {ref_x_q, STAMP_SHIFT'(0)};
       Q_REF_T:    q_operand = ref_t_q;
@@ -157,9 +170,12 @@ module cty_regress_alu
   assign residual_sat = (|residual_mag[ACC_W-RESIDUAL_LSB-1:WORST_W]) ? '1 :
       residual_mag[WORST_W-1:0];
 
-  // Flags for the sequencer
+  // Flags for the sequencer. Dropping a dx that does not fit also makes
+  // every AGE_LIMIT above 0x2_0000 act as 0x2_0000, so the limit needs no clamp.
   assign dx_wide = sum[XMOD_W-1] != sum[XMOD_W-2];
-  assign dy_wide = sum[OMOD_W-1] != sum[OMOD_W-2];
+  assign dy_wide = (sum[OMOD_W-1] != sum[OMOD_W-2]) || (sum[OMOD_W-2] && !(|sum[OMOD_W-3:0]));
+  assign offset_far = sum[STAMP_W-1] ? !((&sum[STAMP_W-2:OFAR_W]) && (|sum[OFAR_W-1:0])) :
+      (|sum[STAMP_W-2:OFAR_W]);
   assign rate_fits = (rate_mag[QUOTIENT_W-1:QUOTIENT_W-2] == 2'b00) ||
         (sign_n_q && (rate_mag == (QUOTIENT_W'(1) << (RATE_W - 1))));
   assign residual_worse = !worst_q.found || (residual_sat > worst_q.value);

@@ -20,6 +20,7 @@ module cty_regress_seq
     input logic no_spread,
     input logic dx_wide,
     input logic dy_wide,
+    input logic offset_far,
     input logic rate_fits,
     input logic residual_worse,
     input logic sign_n,
@@ -31,6 +32,7 @@ module cty_regress_seq
 
     // Table updates
     output logic entry_drop,
+    output logic offset_flush,
     output logic suspect_drop,
     output logic worst_drop,
     output logic pair_keep,
@@ -61,6 +63,7 @@ module cty_regress_seq
   logic                  check_dx;
   logic                  check_age;
   logic                  check_dy;
+  logic                  check_far;
   logic                  check_divisor;
   logic                  check_rate;
 
@@ -82,6 +85,7 @@ module cty_regress_seq
     check_dx      = 1'b0;
     check_age     = 1'b0;
     check_dy      = 1'b0;
+    check_far     = 1'b0;
     check_divisor = 1'b0;
     check_rate    = 1'b0;
     suspect_drop  = 1'b0;
@@ -93,10 +97,14 @@ module cty_regress_seq
     step_last     = 1'b0;
     ctrl          = '0;
 
+    // Take over the newest offset, unless a refit starts
+    ctrl.ref_load = (state_q == START) && !refit_q;
+
     if (cancel) begin
       // Restart on a written point. The adder forms its table offset in the same cycle.
       if (point_write) begin
         refit_d = 1'b0;
+        ctrl.x_load = 1'b1;
         ctrl.p_sel = P_POINT_T;
         ctrl.q_sel = Q_POINT_X;
         ctrl.add_sub = 1'b1;
@@ -108,7 +116,12 @@ module cty_regress_seq
       case (state_q)
         IDLE: ;
 
+        // Compare the new offset with the previous newest one
         START: begin
+          ctrl.p_sel    = P_X;
+          ctrl.q_sel    = Q_REF_O;
+          ctrl.add_sub  = 1'b1;
+          check_far     = !refit_q;
           ctrl.x_clear  = 1'b1;
           ctrl.y_clear  = 1'b1;
           ctrl.s1_clear = 1'b1;
@@ -597,6 +610,7 @@ module cty_regress_seq
     state_d    = state_base;
     slot_inc   = slot_inc_base;
     entry_drop = 1'b0;
+    offset_flush = check_far && offset_far;
     if ((check_dx && dx_wide) || (check_age && sum_negative) || (check_dy && dy_wide)) begin
       entry_drop = 1'b1;
       slot_inc   = 1'b1;

@@ -15,8 +15,13 @@ APPLY_DELAY = 4000
 FIT_MARGIN = 200
 TABLE_DEPTH = 8
 AGE_DEFAULT = 0x1_DCD6
+# Larger limits act as 0x2_0000, the age that dx can span
+AGE_MAX = 0x2_0000
 AGE_UNIT = 1 << 16
 OUTLIER_DEFAULT = 512
+# Offsets in 1/64 tick: drop a point this far from the newest, flush at a jump this far
+OFFSET_DROP = 1 << 31
+OFFSET_FAR = 1 << 32
 TICK_NS = 12.5
 # The fit sees x in units of 2^7 ticks, that is stamp >> 13.
 X_UNIT_SHIFT = 13
@@ -46,6 +51,14 @@ class Point:
     def offset(self):
         """T - x in 2^-16 tick, modulo 2^64."""
         return (self.t - (self.x << 10)) % AIR_MOD
+
+    @property
+    def offset64(self):
+        """T - x in 1/64 tick with T truncated, modulo 2^54, as the design keeps it."""
+        return ((self.t >> 10) - self.x) % STAMP_MOD
+
+    def dy64(self, ref):
+        return signed(self.offset64 - ref.offset64, 54)
 
     def dx(self, ref):
         return signed(self.x - ref.x, 54) / 64.0
@@ -79,6 +92,7 @@ class RegressModel:
         self.window = []
         self.removed = set()
         self.suspect = None
+        self.newest = None
         self.rate = 0.0
 
     def flush(self):
@@ -111,13 +125,18 @@ class RegressModel:
 
     def add(self, point):
         """Write a point and return the Line of its fit (rate None for n = 1)."""
+        # Flush the older points after an offset jump, kept across an epoch change
+        if self.newest is not None and abs(point.dy64(self.newest)) >= OFFSET_FAR:
+            self.flush()
+        self.newest = point
         self.window = (self.window + [point])[-TABLE_DEPTH:]
         live = {id(p) for p in self.window}
         self.removed &= live
 
         # Drop aged and saturating points
+        age_limit = min(self.age_limit, AGE_MAX)
         for p in self.table:
-            if -p.dx(point) > self.age_limit * AGE_UNIT or abs(p.dy(point) * 64.0) >= 2**31:
+            if -p.dx(point) > age_limit * AGE_UNIT or abs(p.dy64(point)) >= OFFSET_DROP:
                 self.remove(p)
 
         points = self.table
@@ -441,6 +460,116 @@ async def test_offset_saturation(dut):
     assert fit.rate == previous, f"rate {fit.rate}, previous {previous}"
     error = abs(prediction_error(fit, line, previous / 2.0**RATE_FRAC, 0)) * TICK_NS
     assert error <= PRED_TOL_NS, f"offset off by {error:.3f} ns"
+
+
+def check_any_fit(log, fit, line, model, previous, label):
+    """Check a fit of any size against the model; previous is the last delivered rate."""
+    assert fit is not None, f"{label}no fit"
+    assert fit.points == len(line.points), f"{label}fit used {fit.points} points, expected {len(line.points)}"
+    if line.rate is not None:
+        check_fit(log, fit, line, model, label)
+        return fit.rate
+    assert fit.rate == previous, f"{label}rate {fit.rate}, last delivered {previous}"
+    error = abs(prediction_error(fit, line, previous / 2.0**RATE_FRAC, 0)) * TICK_NS
+    log.info("%sn=%d rate kept, offset error %.3f ns", label, fit.points, error)
+    assert error <= PRED_TOL_NS, f"{label}offset off by {error:.3f} ns"
+    return fit.rate
+
+
+async def take_point(bench, scenario, model, point, previous, label):
+    """Send a point, check its fit and the table size; returns the line and the fit rate."""
+    line = model.add(point)
+    _, fit = await bench.point_and_fit(point, scenario.arrival(point))
+    rate = check_any_fit(bench.log, fit, line, model, previous, label)
+    points = int(bench.dut.table_points.value)
+    assert points == len(model.table), f"{label}table holds {points}, expected {len(model.table)}"
+    return line, rate
+
+
+# Age limits beyond the dx range
+async def run_age_limit(dut, age_limit, count=11):
+    bench = Bench(dut)
+    await bench.start(age_limit=age_limit)
+    scenario = Scenario(303, 0x0100_0000_0000, skew=40e-6, noise=1.0)
+    model = RegressModel(age_limit=age_limit)
+    bench.log.info("AGE_LIMIT %#x, points 20 s apart at +40 ppm", age_limit)
+    previous = 0
+    used = []
+    for k in range(count):
+        point = scenario.point(k * 2 * TEN_SECONDS, bench.next_id())
+        line, previous = await take_point(bench, scenario, model, point, previous, f"age point {k} ")
+        used.append(len(line.points))
+    bench.log.info("points per fit %s", used)
+    assert used[-1] == 6, f"last fit used {used[-1]} points, the age limit keeps 100 s"
+
+
+@cocotb.test()
+async def test_age_limit_max(dut):
+    """AGE_LIMIT 0x2_0000 keeps points up to about 107 s old."""
+    await run_age_limit(dut, 0x2_0000)
+
+
+@cocotb.test()
+async def test_age_limit_over(dut):
+    """AGE_LIMIT 0x3_0000 acts as 0x2_0000."""
+    await run_age_limit(dut, 0x3_0000)
+
+
+@cocotb.test()
+async def test_age_limit_top(dut):
+    """AGE_LIMIT 0xF_FFFF acts as 0x2_0000."""
+    await run_age_limit(dut, 0xF_FFFF)
+
+
+# Offset jumps
+async def run_offset_jump(dut, jump, skew, seed):
+    """Four points on the line, one point jump (1/64 tick) off the next point, then three more."""
+    bench = Bench(dut)
+    await bench.start()
+    scenario = Scenario(seed, 0x0600_0000_0000, skew=skew, noise=1.0)
+    model = RegressModel()
+    previous = 0
+    for k in range(4):
+        point = scenario.point(k * TEN_SECONDS, bench.next_id())
+        _, previous = await take_point(bench, scenario, model, point, previous, f"point {k} ")
+
+    # Place the jumped point's offset exactly jump above the next point's
+    stamp = scenario.point(4 * TEN_SECONDS, bench.next_id())
+    newest = scenario.point(5 * TEN_SECONDS, bench.next_id())
+    jumped = Point(stamp.x, ((newest.offset64 + jump + stamp.x) % STAMP_MOD) << 10, stamp.id)
+    assert jumped.dy64(newest) == signed(jump, 54), "jumped point built wrongly"
+    bench.log.info("jumped point %+d/64 ticks from the next point", jump)
+    _, previous = await take_point(bench, scenario, model, jumped, previous, "jumped point ")
+    line, previous = await take_point(bench, scenario, model, newest, previous, "next point ")
+    assert all(p is not jumped for p in line.points), "the model kept the jumped point"
+
+    for k in range(6, 9):
+        point = scenario.point(k * TEN_SECONDS, bench.next_id())
+        _, previous = await take_point(bench, scenario, model, point, previous, f"point {k} ")
+
+
+@cocotb.test()
+async def test_offset_drop_positive(dut):
+    """An older point 2^31/64 ticks above the newest is dropped."""
+    await run_offset_jump(dut, OFFSET_DROP, 25e-6, 411)
+
+
+@cocotb.test()
+async def test_offset_drop_negative(dut):
+    """An older point 2^31/64 ticks below the newest is dropped."""
+    await run_offset_jump(dut, -OFFSET_DROP, -25e-6, 412)
+
+
+@cocotb.test()
+async def test_offset_jump_alias(dut):
+    """A point (2^32 + 2^31 + 5)/64 ticks above the next flushes the table both ways."""
+    await run_offset_jump(dut, OFFSET_FAR + OFFSET_DROP + 5, 25e-6, 413)
+
+
+@cocotb.test()
+async def test_offset_jump_wrap(dut):
+    """A point (2^33 + 5)/64 ticks above the next flushes the table both ways."""
+    await run_offset_jump(dut, 2 * OFFSET_FAR + 5, -25e-6, 414)
 
 
 # Outliers
