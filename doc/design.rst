@@ -194,7 +194,7 @@ the newest point, which is 0.005 tick at 40 ppm and 0.06 tick at 480 ppm.
    * - o of the newest point
      - 54 bits
      - 1/64 tick
-     - o modulo 2\ :sup:`54`, for the offset jump test
+     - o modulo 2\ :sup:`54`, for the offset jump check
    * - dx
      - 27 bits signed
      - 2\ :sup:`7` ticks
@@ -237,10 +237,9 @@ newest. A completed sum pass removes every point whose 28-bit difference
 does not fit dx, or is older than AGE_LIMIT, so every point that is left is
 at most 2\ :sup:`33` ticks older than the newest. The first of these tests
 is what makes every AGE_LIMIT above 0x2_0000 act as 0x2_0000, so the limit
-needs no clamp of its own. The next point
-of the same epoch follows within ROOT_TIMEOUT, at most 2\ :sup:`32` ticks
-plus one frame, because a root timeout changes the epoch and flushes the
-table. The oldest point is then less than 2\ :sup:`34` ticks old, which the
+needs no clamp of its own. The next point of the same epoch follows within
+ROOT_TIMEOUT, at most 2\ :sup:`32` ticks plus one frame, because a root
+timeout changes the epoch and flushes the table. The oldest point is then less than 2\ :sup:`34` ticks old, which the
 signed 28-bit difference still holds, so x cannot alias.
 
 The offsets follow the same pattern. After a sum pass every point is within
@@ -248,14 +247,15 @@ The offsets follow the same pattern. After a sum pass every point is within
 from the previous newest flushes the table, so the true difference from any
 older point stays below 2\ :sup:`32` + 2\ :sup:`31`. Taken modulo
 2\ :sup:`33`, a difference of 2\ :sup:`32` or more lands at 2\ :sup:`31`
-or more in magnitude, where the point is dropped. The jump test is made in
+or more in magnitude, where the point is dropped. The jump check is made in
 the cycle after the write (the START step), on the one adder, as the new
 full offset, parked in the x accumulator by the write, minus the previous
 newest offset. The 54-bit register of the newest offset then takes the new
 offset over. A second point written in that very cycle is compared with the
-first, but the first is not compared with its own predecessor. Points come
-from sync frames thousands of cycles apart, so this cannot happen in the
-block.
+first, but the first is not compared with its own predecessor, and a sum
+pass cut short by a new point leaves its older points untested. Points come
+from sync frames tens of thousands of cycles apart, so neither can happen in
+the block.
 
 The number of dropped x bits and the offset unit were chosen by applying
 the truncations in NumPy to the scenarios of the numerics test
@@ -356,17 +356,19 @@ enables or load every cycle, and stay plain flops.
 Area and fit latency
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth DESIGNS=cty_regress`` gives 6,013 cells with 1,140 flops and
-21 clock gates, against 9,135 cells and 1,232 flops before the register
+``make synth DESIGNS=cty_regress`` gives 6,327 cells with 1,161 flops and
+22 clock gates, against 9,135 cells and 1,232 flops before the register
 groups were gated and the datapath narrowed, so the unit is within its guide
-of 6,500 cells. The buffers went from 968 to 451 cells and the other
-logic from 6,935 to 4,401 cells. The logic lost the hold multiplexers of
+of 6,500 cells. The offset jump check added 314 cells to the 6,013 of the
+unit without it: the 21 upper bits of the newest offset, the wider point
+and offset operands of the adder and the flag logic. The buffers went from
+968 to 511 cells and the other logic from 6,935 to 4,633 cells. The logic lost the hold multiplexers of
 the 1,101 gated flops, and the adder, accumulators and operand multiplexers
 went from 72 to 64 bits and the table entries from 68 to 61 bits. The cell
 count moves by a few hundred cells between small RTL changes,
 because the area mapping is sensitive to the netlist structure. The worst
 setup slack of the synthesized unit at the slow corner, without wires and
-with ideal clocks (syn/slack.sh on the synthesis netlist), is 3.09 ns at
+with ideal clocks (syn/slack.sh on the synthesis netlist), is 3.14 ns at
 80 MHz.
 
 The longest fit in the regression unit tests takes 1,990 cycles from the
