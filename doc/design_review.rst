@@ -265,8 +265,11 @@ reworked block.
        outside its 27 bits. It wraps, and the rate comes out as −10.4 ppm
        instead of 40 ppm.
      - high
-     - Every AGE_LIMIT above 0x2_0000 acts as 0x2_0000.
-     - test_regress (see the test plan)
+     - The sum pass already drops every point whose x difference does not
+       fit dx, so every AGE_LIMIT above 0x2_0000 acts as 0x2_0000. The
+       specification now says so.
+     - test_regress: test_age_limit_max, test_age_limit_over,
+       test_age_limit_top
    * - S3
      - Offsets are kept modulo 2\ :sup:`33`, so a point 2\ :sup:`33` + 5
        (1/64 tick) off the newest looks 5 off and is kept. A root that
@@ -276,22 +279,24 @@ reworked block.
      - A new point whose offset differs from the previous newest by
        2\ :sup:`32` or more flushes the older points, and a difference of
        2\ :sup:`31` or more drops a point.
-     - test_regress (see the test plan)
+     - test_regress: test_offset_drop_positive, test_offset_drop_negative,
+       test_offset_jump_alias, test_offset_jump_wrap
    * - S4
      - A relock written as CTRL with ENABLE still set could count as
        setting enable, which restarts the start-up, flushes the table and
        raises ROOT_CHANGE.
      - medium
      - Enable is set or cleared only by a CTRL write that changes it.
-     - see the test plan (CTRL write while enabled)
+     - test_corners: test_ctrl_write_keeps_enable
    * - S5
      - cca_abort in the cycle in which a root adopts a lower-ID root: the
        adoption and the retry both draw from the LFSR, and a demoted node
        could resend its root sync.
      - medium
      - A committed frame gets no retry once its slot is replaced or
-       dropped, also in the abort cycle.
-     - see the test plan (abort in the adoption cycle)
+       dropped, also in the abort cycle and the cycle after it, in which
+       the retry is decided.
+     - test_corners: test_abort_meets_slot_end, test_abort_before_slot_end
    * - S6
      - SYNC_PERIOD lowered below the running count: an equality test never
        fires again. An unsynced node made eligible late has an election
@@ -299,13 +304,13 @@ reworked block.
      - medium
      - The timer expires while its count is at least its limit, and a late
        eligibility elects in the cycle after the write.
-     - see the test plan (lowered limit, late eligibility)
+     - test_corners: test_lowered_limit_expires_at_once
    * - S7
      - A sync whose SFD falls in the start-up and whose classification
        falls after it: model and RTL may disagree.
      - medium
      - The start-up window applies to the classification cycle.
-     - see the test plan (start-up sweep)
+     - test_corners: test_start_up_window_sweep
    * - S8
      - The host reads CMP_CTRL as 0b11, one-shot channel 0 fires, and the
        host writes 0b01 to disarm channel 1. Channel 0 is armed again past
@@ -338,8 +343,12 @@ reworked block.
        frame. If a failed entry is freed up to three cycles later, four RX
        entries and one TX entry can be pending at once.
      - low
-     - To be decided by the directed test.
-     - see the test plan (consecutive SFDs)
+     - RX SFDs must be at least two cycles apart, as any demodulator
+       gives them, and a truncated frame's entry is freed in its verdict
+       cycle. Formal found that SFDs in every cycle during a TX frame can
+       also starve the TX stamp write, and the same rule removes that case.
+     - test_corners: test_stamp_queue_sfd_burst; stamp checker
+       a_sfd_spacing; make formal (cty_stamp)
    * - S13
      - The area plan's serial phase error would move PHASE_ALARM and the
        slew start, and a step shows its e in PHASE_ERR.

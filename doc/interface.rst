@@ -700,9 +700,11 @@ with o = T − x.
   network time near zero while its sequence still counts as newer, so that
   its syncs are accepted in the same epoch.
 * The fit uses x in the same units of 2\ :sup:`7` ticks and the offsets in
-  1/64 tick. The rate and the target then agree with a float64 least-squares
-  fit of the exact points to within the numerics targets (rate within
-  0.01 ppm, offset 10 s ahead within 2 ns, at ±40 ppm).
+  1/64 tick. For points at least 1 s apart, the rate and the target then
+  agree with a float64 least-squares fit of the exact points to within the
+  numerics targets (rate within 0.01 ppm, offset 10 s ahead within 2 ns, at
+  ±40 ppm). Closer points lose accuracy to the 128-tick unit of x, for
+  example about 0.14 ppm of rate for points 125 us apart.
 * With n = 1 the rate of the last delivered fit is kept (zero after reset,
   and kept across an epoch change) and only the offset is fitted. The same
   holds for n ≥ 2 points whose ⌊x/2\ :sup:`7`⌋ are all equal, because they
