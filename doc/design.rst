@@ -1,5 +1,5 @@
 Clarity-TSU design
-=================
+==================
 
 This document describes the units and the transfers between them. The
 behaviour at the ports is specified in the interface specification; this
@@ -88,6 +88,10 @@ valid/ready.
      - fit_event_t
      - timebase and regress, flood and regs
      - flood only compares epoch and point id
+   * - epoch and its step
+     - epoch, one-cycle step
+     - flood, timebase and regress
+     - a level, and a step registered in the cycle the epoch changes
    * - TX request
      - tx_req_t
      - flood, txins
@@ -156,6 +160,24 @@ attempt, and accepts cca_abort only while ``active`` up to and including the
 capture cycle. While TMPL_LEN is outside 3 to 16, cty_txins takes a request
 and ends it at once with the one-cycle ``rejected`` event, without raising
 valid, and cty_flood treats the frame as ended without a retry or a count.
+
+Register groups
+---------------
+
+A register group of about eight or more bits that loads under one enable
+is an instance of cty_gated_reg. Its simulation model, used by lint, elab,
+the tests and the formal proofs, is an enable flop with the asynchronous
+active-low reset. Its synthesis view, picked by rtl/cty_tsu_syn.f, is the
+library clock gate sg13g2_lgcp_1 driving flops without enables, so a group
+costs one gate cell instead of a multiplexer per bit. ``make gates``
+simulates the two views side by side in Icarus with the library cell model
+(widths from 1 to 64 bits, random enable, data and asynchronous reset,
+three seeds of 20,000 cycles) and fails on the first difference. The
+gate-level test of the whole synthesized netlist has not been run yet.
+
+Flops with per-bit or mixed enables, counters that load in every cycle and
+groups of a few bits stay plain flops. The groups of each unit are listed
+below with the unit.
 
 Regression datapath
 -------------------
@@ -353,23 +375,8 @@ enables or load every cycle, and stay plain flops.
      - 36
      - the start of a residual pass, a worse residual
 
-Area and fit latency
-~~~~~~~~~~~~~~~~~~~~
-
-``make synth DESIGNS=cty_regress`` gives 6,327 cells with 1,161 flops and
-22 clock gates, against 9,135 cells and 1,232 flops before the register
-groups were gated and the datapath narrowed, so the unit is within its guide
-of 6,500 cells. The offset jump check added 314 cells to the 6,013 of the
-unit without it: the 21 upper bits of the newest offset, the wider point
-and offset operands of the adder and the flag logic. The buffers went from
-968 to 511 cells and the other logic from 6,935 to 4,633 cells. The logic lost the hold multiplexers of
-the 1,101 gated flops, and the adder, accumulators and operand multiplexers
-went from 72 to 64 bits and the table entries from 68 to 61 bits. The cell
-count moves by a few hundred cells between small RTL changes,
-because the area mapping is sensitive to the netlist structure. The worst
-setup slack of the synthesized unit at the slow corner, without wires and
-with ideal clocks (syn/slack.sh on the synthesis netlist), is 3.14 ns at
-80 MHz.
+Fit latency
+~~~~~~~~~~~
 
 The longest fit in the regression unit tests takes 1,990 cycles from the
 point to the fit: eight points and a refit of seven after the newest point
@@ -378,8 +385,8 @@ test_outlier_step_full_table). The fit then leads its apply instant by
 2,010 cycles, against the required 200 and the budget of 3,800 cycles for
 the fit.
 
-Timebase and stamp implementation
----------------------------------
+Timebase and stamp
+------------------
 
 Register groups
 ~~~~~~~~~~~~~~~
@@ -450,8 +457,8 @@ flops.
 Arithmetic
 ~~~~~~~~~~
 
-Every adder, incrementer and magnitude comparator in both units is a ripple
-chain built with cty_pkg::ripple_add, because the synthesis flow maps the
+Every adder, incrementer and magnitude comparator in both units but one is
+a ripple chain built with cty_pkg::ripple_add, because the synthesis flow maps the
 ``+``, ``-`` and ``<`` operators to a parallel-prefix adder that costs about
 twice the cells. In cty_timebase this alone removed about 700 cells. Two
 paths needed care to stay inside the 12.5 ns cycle:
@@ -459,14 +466,20 @@ paths needed care to stay inside the 12.5 ns cycle:
 * The network-time sum forms the upper half of its 42-bit fraction for both
   carries and selects one with the lower half's carry, because the tick
   update follows the fraction carry. This costs about 50 cells.
-* The phase error is a single 88-bit borrow chain. Its sign comes out last,
-  so the alarm and saturation tests use all-ones and all-zeros flags of the
+* The phase error is the one subtraction left to the lookahead adder of
+  synthesis, because an 88-bit ripple from the network time did not fit
+  the cycle in the flat block (−0.65 ns at the slow corner). It costs
+  about 600 cells more than the ripple chain. Its sign comes out last, so
+  the alarm and saturation tests use all-ones and all-zeros flags of the
   upper bits and two alarm comparisons (one per sign) instead of a
   magnitude that depends on the sign.
 
-The countdown to the apply instant registers its zero test a cycle ahead,
-so the apply decision is only the pending-valid flag, that flag and the
-epoch comparison.
+The countdown to the apply instant registers its zero test a cycle ahead.
+The epoch of a pending fit is compared with the current epoch when the fit
+arrives, and a registered epoch step from cty_flood clears the match, so
+the apply decision is made from flops alone. The epoch comparison in the
+apply cycle had put the epoch register of cty_flood in front of the
+network-time adder (−0.43 ns).
 
 cty_stamp sums L\ :sub:`rx` + 64 + p in the SFD cycle into the RX offset
 group. The stamp adder then takes two operands: the local time and either
@@ -475,71 +488,8 @@ latency fraction (TX). Stamps stay on this one parallel adder, so every
 stamp is complete in the cycle after its SFD or at its capture, well before
 a verdict can read it.
 
-Area results
-~~~~~~~~~~~~
-
-The figures are from ``make synth DESIGNS="cty_timebase cty_stamp"``, each
-unit synthesized alone. The slack is the worst register-to-register setup
-slack of that netlist at the slow corner, timed with the script behind
-``make synth`` and without wires.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - guide
-     - cells before
-     - flops before
-     - cells
-     - flops
-     - setup slack
-   * - cty_timebase
-     - 4,300
-     - 5,604
-     - 662
-     - 4,640
-     - 663
-     - +0.13 ns
-   * - cty_stamp
-     - 2,000
-     - 2,544
-     - 351
-     - 1,920
-     - 370
-     - +4.40 ns
-
-Paths that start or end at a unit port carry the port budgets of the SDC
-when a unit is timed alone (cty_timebase -3.32 ns from the epoch input to
-the network time, cty_stamp -2.32 ns from the network-time input to the TX
-time output). In the flat block these paths run between flops of two
-units. The flat block was not synthesized for this change, so its slack
-was not measured here.
-
-cty_timebase misses its guide by 340 cells. The measurements below were
-made on the same netlist with one part removed at a time:
-
-* The slew (the 64-bit shift register of e, the clamp, the slew term, the
-  window counter and the third operand of the network-time sum) costs
-  1,003 cells. It must hold e at the edge that ends the apply cycle,
-  because the slew starts 2 + SLEW_SHIFT cycles after the apply for every
-  SLEW_SHIFT from 0.
-* The two compare channels with their shared nearest-tick incrementer cost
-  1,207 cells. Each channel keeps its own 48-bit test every cycle and a
-  one-cycle reload, which the CMPn_LO and CMPn_HI writes in a fire cycle
-  rely on.
-* 183 buffers only drive output ports. Local time, network time, lock and
-  in-sync leave the unit on two ports each, which costs a buffer per bit
-  when the unit is synthesized alone and nothing in the flat block.
-
-The phase error is not formed serially. Replacing its borrow chain with a
-bare XOR row gave 4,723 cells, so the chain itself costs no more than the
-mapping noise. A serial form would add 88 flops to hold the network time of
-the apply cycle and a multiplexer per bit to feed them to a narrow adder,
-and it would move PHASE_ALARM, IN_SYNC and the slew start.
-
-
 Register block
-~~~~~~~~~~~~~~
+--------------
 
 cty_regs decodes the word index from PADDR[7:2] and checks PADDR[11:8]
 once. Every word up to LAST_CORR (index 39) is mapped, so the error flag is
@@ -599,14 +549,8 @@ enable. Driving it from the status and enable flops instead saves one flop
 but mapped to about 400 more cells in make synth, so it was left
 registered.
 
-Synthesized alone (``make synth DESIGNS=cty_regs``), the block has 2,386
-cells and 566 flops, down from 5,215 cells and 684 flops with the event
-counters and the old map. With TIMER_W = 24 in cty_pkg, as the flood unit
-needs, the same run gives 2,297 cells and 550 flops. Both are under the
-guide of 2,700. Of these cells, the flops and the 18 clock gates account
-for about 590, and most of the rest is the read multiplexer over about 950
-readable bits.
-
+Flood, RX and TX units
+----------------------
 
 Flood timers
 ~~~~~~~~~~~~
@@ -624,8 +568,8 @@ A 6-bit counter runs the start-up after enable. The LFSR steps in every
 start-up cycle and the sync input is ignored while the counter is not zero,
 so no relay draw can meet a start-up step.
 
-Register groups and area
-------------------------
+Register groups
+~~~~~~~~~~~~~~~
 
 Register groups that load under one enable are instances of cty_gated_reg.
 Counters that load in every cycle, and flops with their own enables, stay
@@ -658,26 +602,106 @@ synthesized to 2,436 cells with the gating alone. The ripple chains are at
 most 24 stages long, and each unit alone keeps more than 3.5 ns of setup
 slack at the slow corner (syn/slack.sh on the netlist of make synth).
 
+Area
+----
+
+The figures below are from one ``make synth`` run, each unit synthesized
+alone and the whole block flat. Unit figures include the buffers that
+drive their ports and do not add up to the block. The block has 17,251
+cells, of which 3,428 are flops, 74 are clock gates and 1,380 are
+buffers, against the limit of under 20,000 and the design target of
+18,500. Its worst setup slack at the slow corner, without wires and with
+ideal clocks, is +2.93 ns at 80 MHz.
+
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - design
      - guide
-     - before (cells, flops)
-     - after (cells, flops)
+     - cells before
+     - cells
+     - flops
+     - clock gates
+   * - cty_regress
+     - 6,500
+     - 9,135
+     - 5,411
+     - 1,161
+     - 22
+   * - cty_timebase
+     - 4,300
+     - 5,604
+     - 5,260
+     - 664
+     - 11
+   * - cty_regs
+     - 2,700
+     - 5,215
+     - 2,297
+     - 550
+     - 18
    * - cty_flood
      - 2,200
-     - 2,872, 317
-     - 2,105, 322
+     - 2,872
+     - 2,188
+     - 322
+     - 11
+   * - cty_stamp
+     - 2,000
+     - 2,544
+     - 1,920
+     - 370
+     - 6
    * - cty_rxparse
      - 1,050
-     - 1,172, 191
-     - 757, 191
+     - 1,172
+     - 757
+     - 191
+     - 3
    * - cty_txins
      - 950
-     - 1,048, 168
-     - 828, 168
+     - 1,048
+     - 828
+     - 168
+     - 3
+   * - cty_tsu
+     - 18,500 (target)
+     - 25,447
+     - 17,251
+     - 3,428
+     - 74
 
-The figures are from ``make synth DESIGNS="cty_flood cty_rxparse
-cty_txins"``, with each unit synthesized alone. All three units meet their
-guides.
+The count of one unit moves by a few hundred cells between small RTL
+changes, because the area mapping is sensitive to the netlist structure
+(cty_regress gave 6,327 cells alone in an earlier run of the same RTL).
+Paths that start or end at a unit port carry the port budgets of the SDC
+when a unit is timed alone, so cty_stamp shows −2.32 ns alone from the
+network-time input to the TX time output. In the flat block these paths
+run between flops of two units and meet the cycle.
+
+cty_timebase misses its guide by 960 cells. These parts were measured on
+the unit's netlist by removing one part at a time:
+
+* The slew (the 64-bit shift register of e, the clamp, the slew term, the
+  window counter and the third operand of the network-time sum) costs
+  1,003 cells. It must hold e at the edge that ends the apply cycle,
+  because the slew starts 2 + SLEW_SHIFT cycles after the apply for every
+  SLEW_SHIFT from 0.
+* The two compare channels with their shared nearest-tick incrementer cost
+  1,207 cells. Each channel keeps its own 48-bit test every cycle and a
+  one-cycle reload, which the CMPn_LO and CMPn_HI writes in a fire cycle
+  rely on.
+* The lookahead subtraction of the phase error costs about 600 cells more
+  than a ripple chain, and is needed for the slack of the flat block.
+* 183 buffers only drive output ports. Local time, network time, lock and
+  in-sync leave the unit on two ports each, which costs a buffer per bit
+  when the unit is synthesized alone and nothing in the flat block.
+
+The phase error is not formed serially. A serial form would add 88 flops
+to hold the network time of the apply cycle and a multiplexer per bit to
+feed them to a narrow adder, and it would move PHASE_ALARM, IN_SYNC and the
+slew start. The other units are under their guides and cover the
+difference.
+
+cty_regs spends about 590 of its cells on flops and clock gates, and most
+of the rest on the read multiplexer over about 950 readable bits.
