@@ -12,7 +12,7 @@ PDK_ROOT   ?= /opt/pdk
 CELL_LIB   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SEEDS ?= 1 2 3
 
-.PHONY: all ci lint elab test model synth gates pnr mutants format clean
+.PHONY: all ci lint elab test coverage model synth gates pnr mutants format clean
 
 all: lint elab test
 
@@ -36,6 +36,13 @@ elab:
 test:
 	@mkdir -p $(BUILD)
 	$(PYTHON) -m pytest dv -n $(JOBS) -p no:cacheprovider --junitxml=$(BUILD)/test-results.xml -q -rfEx
+
+# Merge line, branch and cover point coverage of the whole suite in its own build
+coverage:
+	rm -rf $(BUILD)/coverage
+	CTY_COVERAGE=1 CTY_BUILD_ROOT=$(abspath $(BUILD)/coverage) \
+	  $(PYTHON) -m pytest dv -n $(JOBS) -p no:cacheprovider -q -rfEx; \
+	tests=$$?; $(PYTHON) scripts/coverage.py $(BUILD)/coverage && exit $$tests
 
 model:
 	bash model/run.sh
