@@ -301,6 +301,87 @@ Cover points
 
 Each bench prints its coverage at the end of the run.
 
+Coverage
+--------
+
+``make coverage`` runs the whole suite again with Verilator's line and user
+coverage compiled in (``CTY_COVERAGE`` set), and then runs
+``scripts/coverage.py``. Every bench is built afresh in ``build/coverage``,
+so a normal test build is never reused. The script merges the
+``coverage.dat`` of every run with ``verilator_coverage``, keeps the points
+of the files in ``rtl/cty_tsu.f``, and has ``verilator_coverage --report
+summary`` count the points of each unit and of the whole block. The
+checkers in ``rtl/chk`` and the testbench are not counted. It also sums the
+cover point bins of every bench from ``build/coverage/<bench>/sim/coverage.yml``.
+A failing test fails the target after the report is printed. To report on
+an existing build again, run ``python3 scripts/coverage.py build/coverage``.
+
+Verilator 5.052 has no separate branch option. ``--coverage-line`` creates
+both kinds of point, and the report counts them apart:
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - Verilator's points
+   * - line
+     - each statement block of a process (``block``), each case item,
+       default included (``case``), and each arm of an ``else if`` chain
+       (``elsif``, and ``if`` and ``else`` for the last test of a chain
+       that ends in an ``else``)
+   * - branch
+     - the taken and the not-taken side of every other ``if``, with or
+       without an ``else`` (``if``, ``else``), and both results of a
+       conditional operator that drives an assignment (``cond_then``,
+       ``cond_else``)
+
+A point is covered when any run hits it at least once. Its count is summed
+over every instance, every parameter set and every bench, so a line of
+``cty_regress_seq.sv`` reached only by the regression unit bench is
+covered. A file belongs to the unit its name starts with
+(``cty_timebase_cmp.sv`` counts for timebase), and the files of no unit
+(package, reset synchronizer, register group, register file, CRC and top
+level) count as shared.
+
+The target fails when the block is under 90% of its line points or under
+90% of its branch points, when a cover point in the table above misses a
+bin or was never sampled, and when a run left no ``coverage.dat``, a line of
+the merged data cannot be parsed or ``verilator_coverage`` fails. The unit
+figures are printed but not checked. The script then lists every point that
+no run hit, as file, line, column, kind and point name, and
+``build/coverage/annotate`` holds the annotated sources, in which a line
+starting with ``%`` has no covered point and a line starting with ``~`` has
+covered and uncovered points.
+
+Exclusions
+~~~~~~~~~~
+
+Only code that no stimulus can reach is excluded, such as the default arm of
+a case whose items cover every value. Reachable code that no test reaches
+stays in the figures, and a test is written for it. Every exclusion is one
+line of ``dv/coverage_exclusions.txt`` with four fields separated by ``|``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - contents
+   * - file
+     - path from the repository root, for example ``rtl/cty_regs.sv``
+   * - line text
+     - the whole source line without its indentation
+   * - point
+     - Verilator's name of the point on that line (``block``, ``case``,
+       ``if``, ``else``, ``elsif``, ``cond_then``, ``cond_else``)
+   * - reason
+     - why no stimulus can reach it
+
+The line text must match exactly one line of the file, so an exclusion
+follows its line when code around it moves. An exclusion whose line is gone
+or ambiguous, or whose line no longer carries the named point, fails the
+target, and so does an excluded point that a run hits. Coverage pragmas
+(``coverage_off``) are not used in the RTL, and the target fails on one.
+
 Model checking
 --------------
 

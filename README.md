@@ -65,6 +65,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | `make lint` | Verilator -Wall and slang on the design and on the design with its checkers |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make test` | cocotb unit and top-level tests on Verilator with every checker on |
+| `make coverage` | the whole suite with Verilator line and branch coverage in build/coverage, figures per unit and for the block, and the cover points; fails under 90% of lines or branches or on a missed bin |
 | `make mutants` | runs the mutant table against copies of the RTL |
 | `make model` | Murphi models of the flood protocol and the fit pipeline |
 | `make synth` | synthesis of cty_regress, cty_timebase, the other units and the whole block |
@@ -100,7 +101,7 @@ add up to more than the whole block.
 |---|---|
 | The block has 25,447 cells against the limit of under 20,000 (`make synth`). | Two attempts were made: mapping for area with flat synthesis (31,676 to 27,124 cells), then an area pass over every unit (to 25,447). The regression unit, the timebase and the registers are each well above their planned share, and the write-enable multiplexers of about 3,600 flops cost two cells each on a library without enable flops. |
 | `make pnr` has not been run. | Layout runs outside CI and was not started, so routing, DRC, hold and slack with wires are not known. |
-| Line and branch coverage and SymbiYosys proofs have no make target yet. | Only functional cover points and the Murphi models exist. |
+| SymbiYosys proofs have no make target yet. | Only the Murphi models and the bound checkers in simulation exist. |
 | Mutant M08 survives. | It changes the reset value of a TX flag that every request clears before it is read, so it cannot change a port. An eqy proof of this was not reached, because the flag's register partition differs at reset. |
 | Nodes whose IDs agree in the low bits get the same election stagger. | The LFSR is seeded with the node ID, and the first draws expose its low bits. Two such nodes elect together and the lower-ID rule then settles them, so a cold start can take one more ROOT_TIMEOUT. |
 | At most one relay per sequence relies on the ROOT_TIMEOUT rule of the interface specification. | A node that times out while older copies of a sequence are still on the air could relay it twice. The relay memory covers the common case. |
