@@ -72,6 +72,8 @@ def build(toplevel, sources, build_dir, parameters=None, extra_args=()):
         "20000",
         *extra_args,
     ]
+    # Verilator 5.052 has no branch option: --coverage-line also creates the
+    # branch points of every if and conditional operator.
     if os.environ.get("CTY_COVERAGE"):
         args += ["--coverage-line", "--coverage-user"]
     stamp = build_dir / "build.fingerprint"
