@@ -14,6 +14,8 @@ UNITS = ("timebase", "stamp", "rxparse", "txins", "flood", "regress", "regs")
 TARGET = 90.0
 POINT = re.compile(r"C '(.+)' (\d+)")
 SUMMARY = re.compile(r"  (line|branch) +: +[\d.]+% \( *(\d+)/ *(\d+)\)")
+KINDS = "block|case|if|else|elsif|cond_then|cond_else"
+ENTRY = re.compile(rf"([^|]+?) *\| *(.+?) *\| *({KINDS}) *\| *(.+)")
 failures = []
 
 
@@ -47,7 +49,8 @@ def read_points(merged, rtl):
         fields["h"] = path.stem
         fields["page"] = f"v_{fields['t']}/{path.stem}"
         key = "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
-        points[key, path, int(fields["l"]), int(fields["n"]), fields["o"], fields["t"]] += int(match[2])
+        place = (path, int(fields["l"]), int(fields["n"]), fields["o"], fields["t"])
+        points[key, *place] += int(match[2])
     return points
 
 
@@ -56,10 +59,10 @@ def exclude(points):
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
-        entry = [field.strip() for field in text.split("|")]
-        if len(entry) != 4 or not all(entry):
+        entry = ENTRY.fullmatch(text.strip())
+        if not entry:
             stop(f"{EXCLUSIONS.name}:{number}: want file | line text | point | reason")
-        name, line_text, kind, reason = entry
+        name, line_text, kind, reason = entry.groups()
         source = (ROOT / name).read_text().splitlines()
         lines = [index for index, line in enumerate(source, 1) if line.strip() == line_text]
         matched = [key for key in points if key[1] == (ROOT / name).resolve()
