@@ -32,7 +32,7 @@ Units
      - eight-point table, age-out, serial least squares, outlier rejection,
        fit with apply instant and target
    * - cty_regs
-     - APB3 slave, configuration, status, snapshot, counters, interrupt
+     - APB3 slave, configuration, status, snapshot, interrupt
 
 cty_tsu instantiates the seven units and the reset synchronizer
 (cty_sync_rst) and contains only wiring. cty_pkg holds the widths, the time
@@ -156,3 +156,494 @@ attempt, and accepts cca_abort only while ``active`` up to and including the
 capture cycle. While TMPL_LEN is outside 3 to 16, cty_txins takes a request
 and ends it at once with the one-cycle ``rejected`` event, without raising
 valid, and cty_flood treats the frame as ended without a retry or a count.
+
+Regression datapath
+-------------------
+
+cty_regress computes every fit on one 64-bit adder. A product is formed by
+shift and add over the multiplier register, one bit per cycle, and both
+divisions (the rate by D and the intercept by n) are restoring loops on the
+same adder. The fit works on differences from the newest point, so the
+table keeps only the low bits of each point and the newest point is kept in
+full.
+
+Widths
+~~~~~~
+
+The stamp x enters the fit in units of 2\ :sup:`7` ticks and the offset
+o = T − x in 1/64 tick. Both the table entries and the newest point are
+truncated the same way, so the newest point has dx = 0 exactly. The
+truncation adds an error of less than b × 2\ :sup:`7` ticks to the line at
+the newest point, which is 0.005 tick at 40 ppm and 0.06 tick at 480 ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - width
+     - unit
+     - reason
+   * - x in the table
+     - 28 bits
+     - 2\ :sup:`7` ticks
+     - x modulo 2\ :sup:`35` ticks, one bit above the dx range
+   * - o in the table
+     - 33 bits
+     - 1/64 tick
+     - o modulo 2\ :sup:`33`, one bit above the dy range
+   * - dx
+     - 27 bits signed
+     - 2\ :sup:`7` ticks
+     - ±2\ :sup:`33` ticks, above the default AGE_LIMIT of 100 s
+   * - dy
+     - 32 bits signed
+     - 1/64 tick
+     - ±2\ :sup:`31`/64 ticks, wider points are dropped
+   * - Σdx, Σdy
+     - 30 and 35 bits
+     -
+     - eight values of dx and dy
+   * - Σdx², Σdx·dy, D = nΣdx² − (Σdx)², N = nΣdx·dy − ΣdxΣdy
+     - 64 bits
+     -
+     - D < 2\ :sup:`58`, and \|N\| ≤ √(D·(nΣdy² − (Σdy)²)) < 2\ :sup:`63`
+   * - multiplier register
+     - 31 bits
+     -
+     - the rate with its sign, Σdx, and the quotient with its rounding bit
+   * - rate quotient
+     - 31 bits
+     - 2\ :sup:`-41` per tick
+     - \|N\| · 2\ :sup:`31` / (8D), rounded to the 30-bit field
+   * - intercept a
+     - 64 bits, kept to 2\ :sup:`-16` tick
+     - 2\ :sup:`-33` tick
+     - Σdy · 2\ :sup:`27` − b · Σdx, divided by n
+   * - residual
+     - 64 bits, compared in 1/64 tick
+     - 2\ :sup:`-33` tick
+     - saturated to 32 bits for the worst-point search
+   * - target
+     - 64 bits
+     - 2\ :sup:`-16` tick
+     - the 48.16 target of the fit
+
+The number of dropped x bits and the offset unit were chosen by applying
+the truncations in NumPy to the scenarios of the numerics test
+(test_numerics: eight points 10 s apart, 20 ns RMS noise, 40 seeds) and to
+20 seeds of the same scenario at ±480 ppm. The table gives the worst error
+of the offset predicted 10 s ahead over all fits with n ≥ 2. Seven dropped
+bits is the least for which N stays within 64 bits with offsets in 1/64 tick,
+and it keeps the error at ±40 ppm where it was with whole ticks. Offsets in
+1/32 or 1/16 tick would narrow dy and the table by one or two bits but
+raise the two-point error several times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - dropped x bits
+     - offset unit
+     - ±40 ppm
+     - ±480 ppm
+   * - 0
+     - 1/64 tick
+     - 0.184 ns
+     - 0.18 ns
+   * - 6
+     - 1/64 tick
+     - 0.184 ns
+     - 0.37 ns
+   * - 7
+     - 1/64 tick
+     - 0.184 ns
+     - 0.66 ns
+   * - 8
+     - 1/64 tick
+     - 0.184 ns
+     - 1.13 ns
+   * - 10
+     - 1/64 tick
+     - 0.320 ns
+     - 5.03 ns
+   * - 7
+     - 1/32 tick
+     - 0.488 ns
+     - 0.67 ns
+   * - 6
+     - 1/16 tick
+     - 0.864 ns
+     - 1.06 ns
+
+Register groups
+~~~~~~~~~~~~~~~
+
+Every group below is an instance of cty_gated_reg, so in the netlist it is
+one clock gate driving flops without enables. The table rows are built from
+the same wrapper inside cty_rf. The remaining 38 flops (the table valid
+bits, the suspect flag and slot, the sequencer state and counters, three
+sign flags and the remainder of the divider by n) have per-bit or mixed
+enables or load every cycle, and stay plain flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - loads on
+   * - table row (eight groups)
+     - 61 each
+     - a point written to that slot
+   * - newest point x, T and o
+     - 151
+     - a point written
+   * - newest point epoch, id and slot, next write slot
+     - 22
+     - a point written
+   * - current epoch
+     - 8
+     - an epoch change
+   * - arrival time, then apply instant
+     - 48
+     - a point written, the apply step
+   * - accumulators x and y
+     - 64 each
+     - a clear, load, shift or multiply step
+   * - multiplicand and multiplier
+     - 64 and 31
+     - a load or multiply step
+   * - Σdx and Σdy
+     - 30 and 35
+     - a clear or sum step
+   * - rate of the fit, rate of the last delivered fit
+     - 30 each
+     - the rounding, sign or keep step, a delivered fit with n ≥ 2
+   * - worst residual with its slot
+     - 36
+     - the start of a residual pass, a worse residual
+
+Area and fit latency
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth DESIGNS=cty_regress`` gives 6,013 cells with 1,140 flops and
+21 clock gates, against 9,135 cells and 1,232 flops before the register
+groups were gated and the datapath narrowed, so the unit is within its guide
+of 6,500 cells. The buffers went from 968 to 451 cells and the other
+logic from 6,935 to 4,401 cells. The logic lost the hold multiplexers of
+the 1,101 gated flops, and the adder, accumulators and operand multiplexers
+went from 72 to 64 bits and the table entries from 68 to 61 bits. The cell
+count moves by a few hundred cells between small RTL changes,
+because the area mapping is sensitive to the netlist structure. The worst
+setup slack of the synthesized unit at the slow corner, without wires and
+with ideal clocks (syn/slack.sh on the synthesis netlist), is 3.09 ns at
+80 MHz.
+
+The longest fit in the regression unit tests takes 1,990 cycles from the
+point to the fit: eight points and a refit of seven after the newest point
+was held as a suspect (test_outlier_full_table and
+test_outlier_step_full_table). The fit then leads its apply instant by
+2,010 cycles, against the required 200 and the budget of 3,800 cycles for
+the fit.
+
+Timebase and stamp implementation
+---------------------------------
+
+Register groups
+~~~~~~~~~~~~~~~
+
+Every group of eight or more bits that loads under one enable is an
+instance of cty_gated_reg, so the synthesized group has one clock gate
+instead of a multiplexer per bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - group
+     - bits
+     - enable
+   * - cty_timebase
+     - pending fit (epoch, point id, lock flag, rate, target)
+     - 111
+     - fit from cty_regress
+   * - cty_timebase
+     - rate
+     - 30
+     - apply
+   * - cty_timebase
+     - phase error (PHASE_ERR)
+     - 32
+     - apply
+   * - cty_timebase
+     - slew term and its carry
+     - 34
+     - capture, window end or apply (the last two load zero)
+   * - cty_timebase
+     - epoch and point id of the applied fit
+     - 16
+     - apply
+   * - cty_timebase_cmp, per channel
+     - compare value, low word
+     - 32
+     - fire or CMPn_LO write
+   * - cty_timebase_cmp, per channel
+     - compare value, high word
+     - 16
+     - CMPn_HI write, or a fire whose low word carries
+   * - cty_timebase_cmp, per channel
+     - period
+     - 32
+     - CMPn_PERIOD write
+   * - cty_stamp
+     - stamp of each of the four queue entries
+     - 54
+     - RX write after allocation, TX write at capture
+   * - cty_stamp
+     - RX offset L\ :sub:`rx` + 64 + p
+     - 25
+     - RX SFD taken
+   * - cty_stamp
+     - TX latency count
+     - 18
+     - tx_start taken, waiting for the capture, or TX write held back
+
+The local counter, the network time, the pending-fit countdown, the window
+and pulse counters and the stamp handed to cty_flood load every cycle. The
+phase error shift register loads at an apply and shifts otherwise. Entry
+states, tags and direction bits (five bits per entry), lock, the armed bits
+and the events are small or have mixed enables. All of these stay plain
+flops.
+
+Arithmetic
+~~~~~~~~~~
+
+Every adder, incrementer and magnitude comparator in both units is a ripple
+chain built with cty_pkg::ripple_add, because the synthesis flow maps the
+``+``, ``-`` and ``<`` operators to a parallel-prefix adder that costs about
+twice the cells. In cty_timebase this alone removed about 700 cells. Two
+paths needed care to stay inside the 12.5 ns cycle:
+
+* The network-time sum forms the upper half of its 42-bit fraction for both
+  carries and selects one with the lower half's carry, because the tick
+  update follows the fraction carry. This costs about 50 cells.
+* The phase error is a single 88-bit borrow chain. Its sign comes out last,
+  so the alarm and saturation tests use all-ones and all-zeros flags of the
+  upper bits and two alarm comparisons (one per sign) instead of a
+  magnitude that depends on the sign.
+
+The countdown to the apply instant registers its zero test a cycle ahead,
+so the apply decision is only the pending-valid flag, that flag and the
+epoch comparison.
+
+cty_stamp sums L\ :sub:`rx` + 64 + p in the SFD cycle into the RX offset
+group. The stamp adder then takes two operands: the local time and either
+the inverted offset with a carry in (RX) or the signed latency count and the
+latency fraction (TX). Stamps stay on this one parallel adder, so every
+stamp is complete in the cycle after its SFD or at its capture, well before
+a verdict can read it.
+
+Area results
+~~~~~~~~~~~~
+
+The figures are from ``make synth DESIGNS="cty_timebase cty_stamp"``, each
+unit synthesized alone. The slack is the worst register-to-register setup
+slack of that netlist at the slow corner, timed with the script behind
+``make synth`` and without wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - guide
+     - cells before
+     - flops before
+     - cells
+     - flops
+     - setup slack
+   * - cty_timebase
+     - 4,300
+     - 5,604
+     - 662
+     - 4,640
+     - 663
+     - +0.13 ns
+   * - cty_stamp
+     - 2,000
+     - 2,544
+     - 351
+     - 1,920
+     - 370
+     - +4.40 ns
+
+Paths that start or end at a unit port carry the port budgets of the SDC
+when a unit is timed alone (cty_timebase -3.32 ns from the epoch input to
+the network time, cty_stamp -2.32 ns from the network-time input to the TX
+time output). In the flat block these paths run between flops of two
+units. The flat block was not synthesized for this change, so its slack
+was not measured here.
+
+cty_timebase misses its guide by 340 cells. The measurements below were
+made on the same netlist with one part removed at a time:
+
+* The slew (the 64-bit shift register of e, the clamp, the slew term, the
+  window counter and the third operand of the network-time sum) costs
+  1,003 cells. It must hold e at the edge that ends the apply cycle,
+  because the slew starts 2 + SLEW_SHIFT cycles after the apply for every
+  SLEW_SHIFT from 0.
+* The two compare channels with their shared nearest-tick incrementer cost
+  1,207 cells. Each channel keeps its own 48-bit test every cycle and a
+  one-cycle reload, which the CMPn_LO and CMPn_HI writes in a fire cycle
+  rely on.
+* 183 buffers only drive output ports. Local time, network time, lock and
+  in-sync leave the unit on two ports each, which costs a buffer per bit
+  when the unit is synthesized alone and nothing in the flat block.
+
+The phase error is not formed serially. Replacing its borrow chain with a
+bare XOR row gave 4,723 cells, so the chain itself costs no more than the
+mapping noise. A serial form would add 88 flops to hold the network time of
+the apply cycle and a multiplexer per bit to feed them to a narrow adder,
+and it would move PHASE_ALARM, IN_SYNC and the slew start.
+
+
+Register block
+~~~~~~~~~~~~~~
+
+cty_regs decodes the word index from PADDR[7:2] and checks PADDR[11:8]
+once. Every word up to LAST_CORR (index 39) is mapped, so the error flag is
+a single compare. The timebase commands and the stamp pop come from the
+same write decode. The read select includes the read strobe, so prdata is
+zero outside a read without a separate output gate. The stamp queue head
+is read as cty_stamp presents it, because cty_stamp drives the whole head
+to zero while no entry is ready. The checker asserts this.
+
+Every configuration word, template word and the snapshot is one
+cty_gated_reg group, loaded by the write of its word or by the NT_LO read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - bits
+     - loaded by
+   * - CTRL (ENABLE, ROOT_ELIGIBLE, NODE_ID)
+     - 18
+     - CTRL write
+   * - PRESET_LO
+     - 32
+     - PRESET_LO write
+   * - TX_LATENCY, RX_LATENCY
+     - 24 each
+     - write of the word
+   * - HOP_COMP, PULSE_WIDTH
+     - 16 each
+     - write of the word
+   * - SYNC_PERIOD, ROOT_TIMEOUT
+     - TIMER_W each
+     - write of the word
+   * - BACKOFF, LIMITS
+     - 32 each
+     - write of the word
+   * - AGE_LIMIT
+     - 20
+     - AGE_LIMIT write
+   * - SLEW
+     - 21
+     - SLEW write
+   * - TMPL0 to TMPL3
+     - 32 each
+     - write of the word
+   * - TMPL_CFG
+     - 25
+     - TMPL_CFG write
+   * - snapshot (NT 63:32, local time)
+     - 80
+     - NT_LO read
+
+IRQ_STATUS (set and clear per bit), IRQ_ENABLE, the interrupt output and
+PREADY stay plain flops. PRESET_HI is not stored, because its write only
+issues the preset. The interrupt output is loaded from the next status and
+enable. Driving it from the status and enable flops instead saves one flop
+but mapped to about 400 more cells in make synth, so it was left
+registered.
+
+Synthesized alone (``make synth DESIGNS=cty_regs``), the block has 2,386
+cells and 566 flops, down from 5,215 cells and 684 flops with the event
+counters and the old map. With TIMER_W = 24 in cty_pkg, as the flood unit
+needs, the same run gives 2,297 cells and 550 flops. Both are under the
+guide of 2,700. Of these cells, the flops and the 18 clock gates account
+for about 590, and most of the rest is the read multiplexer over about 950
+readable bits.
+
+
+Flood timers
+~~~~~~~~~~~~
+
+cty_flood keeps its own 8-bit prescaler, reset with the block and never
+preset, so it runs in step with the low byte of the local counter until the
+host presets that counter. One 24-bit timer counts its unit boundaries and
+is compared with SYNC_PERIOD at the root and ROOT_TIMEOUT elsewhere. The
+parent-stale test compares bits 23:1 of the same timer with SYNC_PERIOD, so
+no second timer is needed. The relay backoff and the election stagger run on
+their own slot counter (15 bits) and tick counter (16 bits), loaded at the
+draw, and never wait for a prescaler boundary.
+
+A 6-bit counter runs the start-up after enable. The LFSR steps in every
+start-up cycle and the sync input is ignored while the counter is not zero,
+so no relay draw can meet a start-up step.
+
+Register groups and area
+------------------------
+
+Register groups that load under one enable are instances of cty_gated_reg.
+Counters that load in every cycle, and flops with their own enables, stay
+in plain always_ff.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - gated groups (bits)
+     - plain flops
+   * - cty_flood
+     - root ID (16), sequence (16), own root sequence (16), parent and its
+       hop (24), epoch (8), point id (8), last hop and correction (40),
+       timer (24), backoff slots (15), LFSR (16), last committed relay (32)
+     - role, enable, prescaler, start-up counter, backoff tick counter,
+       point register (loaded every cycle), send slot state, events
+   * - cty_rxparse
+     - CRC (16), payload shift register (136), source address (16)
+     - state, byte count, header index, tag, length and match flags,
+       verdict
+   * - cty_txins
+     - request fields with the header length (76), TX time (64), CRC (16)
+     - phase, byte count, carry, handshake and end events
+
+The magnitude and serial comparisons of cty_flood go through two small
+functions (below and newer) that form a ripple borrow. Written as
+relational operators they are mapped to carry lookahead, and the unit
+synthesized to 2,436 cells with the gating alone. The ripple chains are at
+most 24 stages long, and each unit alone keeps more than 3.5 ns of setup
+slack at the slow corner (syn/slack.sh on the netlist of make synth).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - guide
+     - before (cells, flops)
+     - after (cells, flops)
+   * - cty_flood
+     - 2,200
+     - 2,872, 317
+     - 2,105, 322
+   * - cty_rxparse
+     - 1,050
+     - 1,172, 191
+     - 757, 191
+   * - cty_txins
+     - 950
+     - 1,048, 168
+     - 828, 168
+
+The figures are from ``make synth DESIGNS="cty_flood cty_rxparse
+cty_txins"``, with each unit synthesized alone. All three units meet their
+guides.

@@ -164,6 +164,9 @@ the local counter reads N gives the stamp::
 
    rx_stamp = N * 64 - p - L_rx          (mod 2^54, in 1/64 tick)
 
+L\ :sub:`rx` is the RX_LATENCY value in effect in the cycle of the SFD
+strobe.
+
 TX stamps
 ~~~~~~~~~
 
@@ -425,8 +428,7 @@ Local counter preset
 
 Writing PRESET_HI loads the local counter with {PRESET_HI[15:0],
 PRESET_LO} if the block is disabled. The counter reads the new value in the
-cycle after the write's access phase. A write while enabled only updates
-the register.
+cycle after the write's access phase. A write while enabled is ignored.
 
 Compare channels and pulse
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -500,26 +502,65 @@ frame.
    * - same root, older sequence
      - drop and count
 
-The parent is stale when no sync has been accepted for 2 × SYNC_PERIOD
-ticks. An accepted or adopted sync raises
-SYNC_ACCEPT, updates LAST_HOP and LAST_CORR, and restarts the root timeout.
-Frames dropped and counted increment SYNC_DROP, and so does a good sync
-frame whose stamp was no longer in the queue. A frame from another sender
-with a newer sequence is dropped without a count, and a frame with hop at
-or above HOP_LIMIT is ignored without a count. A sync frame that arrives in
-the cycle in which enable is set is ignored. ROOT_ID keeps the last root
-while the node is unsynced.
+The parent is stale once the flood timer, started at the last accepted or
+adopted sync, has counted 2 × SYNC_PERIOD unit boundaries (see Flood
+timers). A received sync is classified in the second cycle after its last
+byte, and the parent-stale test uses the timer of that cycle. A parent never becomes stale while SYNC_PERIOD is 2\ :sup:`23` or
+more, because the timer saturates at 2\ :sup:`24` − 1. An accepted or
+adopted sync raises SYNC_ACCEPT, updates LAST_HOP and LAST_CORR, and starts
+the timer. Frames dropped and counted increment SYNC_DROP, and so does a
+good sync frame whose stamp was no longer in the queue. A frame from
+another sender with a newer sequence is dropped without a count, and a
+frame with hop at or above HOP_LIMIT is ignored without a count. Sync
+frames that arrive during the start-up after enable is set are ignored
+without a count. ROOT_ID keeps the last root while the node is unsynced.
+
+Flood timers
+~~~~~~~~~~~~
+
+SYNC_PERIOD and ROOT_TIMEOUT count units of 256 ticks (3.2 us at 80 MHz).
+The units come from an 8-bit prescaler that is zero in the first cycle
+after reset and increments in every cycle, whether the block is enabled or
+not. A preset of the local counter does not change it, so it equals bits
+7:0 of the local counter until the first preset. A cycle in which the
+prescaler reads 255 is a unit boundary.
+
+The flood timer is started in a cycle c and counts the unit boundaries in
+the cycles after c. With a limit of N units it expires in the cycle after
+the Nth of these boundaries, or in cycle c + 1 when N is 0, and it stays
+expired until it is started again. Its limit is SYNC_PERIOD at the root and
+ROOT_TIMEOUT otherwise. It saturates at 2\ :sup:`24` − 1 units. The timer
+is started in these cycles:
+
+* the last cycle of the start-up after enable is set;
+* the cycle in which a sync is accepted or adopted, which is the second
+  cycle after the last byte of its frame;
+* the cycle of a role change by timeout, election or promotion;
+* the cycle of every root sync request.
+
+Start-up takes the 35 cycles E to E + 34, where E is the cycle in which
+enable is set. In cycle E the LFSR is loaded with NODE_ID (1 if NODE_ID is
+0). It advances by one step in each of the cycles E + 1 to E + 34, and the
+step in cycle E + 34 is the first election stagger draw. The timer is
+started in cycle E + 34. Clearing enable during the start-up ends it, and
+setting enable again starts a new one.
+
+The relay backoff and the election stagger are not counted in units. They
+keep their own tick counter, which starts at the cycle given for each below
+and counts max(1, BACKOFF_UNIT) ticks per drawn slot.
 
 Timeouts, election and promotion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A follower that accepts nothing for ROOT_TIMEOUT ticks becomes root if
-  CTRL.ROOT_ELIGIBLE is set, and unsynced otherwise.
-* An unsynced root-eligible node becomes root when ROOT_TIMEOUT plus a
-  stagger has passed since enable or since it became unsynced. The stagger
-  is the next LFSR draw masked to BACKOFF_EXP bits, times BACKOFF_UNIT
-  ticks. Nodes enabled together therefore rarely elect at once, and two
-  roots settle by the lower-ID rule.
+* A follower whose timer expires, because it accepted nothing for
+  ROOT_TIMEOUT units, becomes root if CTRL.ROOT_ELIGIBLE is set. Otherwise
+  it becomes unsynced and draws a new stagger in that cycle.
+* An unsynced root-eligible node becomes root in cycle d + k ×
+  max(1, BACKOFF_UNIT), where d is the cycle in which its timer expires and
+  k is its latest stagger draw masked to BACKOFF_EXP bits. The timer was
+  started at the end of the start-up or in the cycle in which the node
+  timed out to unsynced. Two nodes that elect themselves at once are
+  settled by the lower-ID rule.
 * A root-eligible follower whose node ID is lower than the root's promotes
   itself to root once it is in sync and has accepted eight points from that
   root, counting the point with which the root was adopted.
@@ -532,60 +573,84 @@ Timeouts, election and promotion
 Sending
 ~~~~~~~
 
-The root requests a sync every SYNC_PERIOD ticks with the next sequence,
-hop 0 and no backoff. A sync not yet sent when the next period starts is
-replaced by the new one.
+The root requests a sync in the cycle in which it becomes root and then in
+every cycle in which its timer expires, with the next sequence, hop 0 and
+no backoff. Each request starts the timer, and expiry follows a unit
+boundary, so every request after the first comes exactly SYNC_PERIOD × 256
+ticks after the one before (one tick while SYNC_PERIOD is 0). A sync not yet
+sent when the next one is requested is replaced by it.
 
 An accepted or adopted sync schedules a relay with the frame's hop + 1 and
 its correction, if hop + 1 is below HOP_LIMIT. A later parent switch does
 not change a pending relay. The relay waits until the timebase has applied
 the fit of its own point, and then for a backoff of (LFSR draw masked to
-BACKOFF_EXP bits) × BACKOFF_UNIT ticks counted from that cycle. The backoff
-starts at the fit because every node applies its fit a fixed time after
-the frame, so a backoff counted from the frame would end before the fit and
-sibling relays would leave in the same cycle. The request is released when
-the backoff has expired and the node is in sync. A relay whose fit is dropped, or whose
-epoch ends, is dropped with it. A newer accepted sequence replaces a
-pending relay. If the older relay is already committed, it completes or
-aborts without retry, and the new one is requested after it ends.
+BACKOFF_EXP bits) × max(1, BACKOFF_UNIT) ticks counted from that cycle. The
+backoff starts at the fit because every node applies its fit a fixed time
+after the frame, so a backoff counted from the frame would end before the
+fit and sibling relays would leave in the same cycle. The request is
+released when the backoff has expired and the node is in sync. A relay
+whose fit is dropped, or whose epoch ends, is dropped with it. A newer
+accepted sequence replaces a pending relay. If the older relay is already
+committed, it completes or aborts without retry, and the new one is
+requested after it ends.
 
 An accepted sequence that gets no relay because of the hop limit still
 cancels the pending relay of the older sequence. A relay whose fit applies
 while the node is not in sync (a one-point step, or a phase alarm) is
-dropped, because no later event would release it. A relay is also never
-scheduled for the root and sequence of the last relay that this node
-committed, whatever the epoch, so a node that loses and regains a root
-cannot send one sequence twice.
+dropped, because no later event would release it.
 
-At most one relay per sequence also relies on one rule for the flood
-timing, which you must keep when you program it: ROOT_TIMEOUT must exceed
-HOP_LIMIT × (MAX_RETRIES + 1) × (2\ :sup:`BACKOFF_EXP` × BACKOFF_UNIT +
-the duration of a sync frame). A shorter timeout lets a node time out and
-readopt the root while copies of an older sequence are still on the air.
+The node remembers the root and sequence of the last relay it committed.
+Only a reset clears this memory, and epochs, role changes and enable do not
+touch it. A sync of the remembered root schedules no relay unless its
+sequence is newer than the remembered one in the serial sense above. Within
+one root a node therefore never relays a sequence twice, however late a
+copy of it arrives. A copy can only be relayed again if the node has since
+committed a relay of another root and become unsynced (by a timeout or by
+clearing enable), or if it has been reset. To keep at most one relay per
+sequence in these cases, you must ensure both of the following:
+
+* every copy of a sync frame that reaches a node ends within ROOT_TIMEOUT
+  − 1 units after the end of the first copy of the same root and sequence
+  that reached it;
+* a node is kept disabled for at least ROOT_TIMEOUT units after its enable
+  is cleared and after a reset.
+
+A timeout to unsynced comes more than ROOT_TIMEOUT − 1 units after the
+node's last accepted sync, because the timer counts whole unit boundaries,
+so the first condition covers it. Note that a root
+that restarts from reset begins again at sequence 1. A node that
+relayed a newer sequence of that root still follows it and takes its
+points, but relays none of its syncs until their sequence is newer than the
+remembered one (at most 32,767 sync periods) or until it commits a relay of
+another root.
 
 A CCA abort retries the same frame after a new backoff counted from the
 abort. A relay retry waits again for in-sync status, and a root sync retry
-waits only for its backoff.
-After MAX_RETRIES retries the frame is dropped and TX_FAIL is raised. At
-most one relay per sequence completes. A BACKOFF_UNIT of zero counts as one
-tick.
+waits only for its backoff. After MAX_RETRIES retries the frame is dropped
+and TX_FAIL is raised. At most one relay per sequence completes. A root
+sync raises ``tsu_radio_tx_valid`` two cycles after its request. A released
+relay, and a released retry of either kind, raises it three cycles after
+the release.
 
 The LFSR is 16 bits with the polynomial x\ :sup:`16` + x\ :sup:`14` +
-x\ :sup:`13` + x\ :sup:`11` + 1. It shifts left and feeds bits 15, 13, 12
-and 10, XORed, into bit 0. It is loaded with NODE_ID (1 if NODE_ID is 0)
-when enable is set. Every draw advances it by one step and uses the new
-state, and the election stagger drawn at enable is the first step after
-the seed. Every node draws a stagger when enable is set and when it becomes
-unsynced, whether it is root-eligible or not. A relay takes its draw when it
-is scheduled, at the accepted frame, even if it is dropped later, and a
-retry takes a new draw at the abort. A released request raises
-``tsu_radio_tx_valid`` three cycles later. The root timeout and the parent
-age count from the third cycle after the last byte of the accepted frame.
+x\ :sup:`13` + x\ :sup:`11` + 1. One step shifts it left and feeds bits 15,
+13, 12 and 10, XORed, into bit 0. Outside the start-up, every draw advances
+it by one step and uses the new state, masked to its low BACKOFF_EXP bits.
+There is at most one draw per cycle. Draws are taken for:
 
-Nodes whose IDs agree in the bits that the first draws expose get the same
-stagger. Two such nodes can elect themselves root in the same cycle, after
-which the lower-ID rule settles them, so a cold start can take one more
-ROOT_TIMEOUT.
+* the election stagger, at the end of every start-up, whether the node is
+  root-eligible or not, and when a follower times out to unsynced;
+* a relay backoff, when the relay is scheduled at the accepted frame, even
+  if the relay is dropped later;
+* a retry backoff, at the abort.
+
+Because of the 34 steps of the start-up, a stagger of two or more bits
+depends on every bit of NODE_ID. For every BACKOFF_EXP e from 1 to 5 the
+first staggers of node IDs 1 to 64 take all 2\ :sup:`e` values, and among
+the 256 node IDs that share any one low byte no first stagger is drawn by
+more than 256/2\ :sup:`e` + 1 of them. Two nodes that draw the same stagger
+and are enabled together can still elect themselves in the same cycle, in
+which case a cold start takes one more ROOT_TIMEOUT.
 
 Regression and fit timing
 -------------------------
@@ -600,20 +665,30 @@ with o = T − x.
   of the frame's last PSDU byte. A newer point restarts the fit, so only the
   newest fit is applied.
 * Points older than AGE_LIMIT × 2\ :sup:`16` ticks relative to the newest
-  (x_new − x above the limit, in whole ticks) are dropped first. A point whose offset differs from the newest by more
+  are dropped first. The test is made on x truncated to units of 2\ :sup:`7`
+  ticks, so a point is dropped when ⌊x\ :sub:`new`/2\ :sup:`7`⌋ − ⌊x/2\ :sup:`7`⌋
+  exceeds AGE_LIMIT × 2\ :sup:`9`, which keeps the limit to within
+  128 ticks. A point whose offset differs from the newest by more
   than ±2\ :sup:`31`/64 ticks is dropped.
+* The fit uses x in the same units of 2\ :sup:`7` ticks and the offsets in
+  1/64 tick. The rate and the target then agree with a float64 least-squares
+  fit of the exact points to within the numerics targets (rate within
+  0.01 ppm, offset 10 s ahead within 2 ns, at ±40 ppm).
 * With n = 1 the rate of the last delivered fit is kept (zero after reset,
-  and kept across an epoch change) and only the offset is fitted.
+  and kept across an epoch change) and only the offset is fitted. The same
+  holds for n ≥ 2 points whose ⌊x/2\ :sup:`7`⌋ are all equal, because they
+  have no spread at the resolution of the fit.
 * The table is a circular buffer of eight slots. A point removed as an
   outlier or by age leaves its slot empty until the circular write reaches
   it again, so a fit can use fewer than eight points although eight were
   received.
-* With n ≥ 4, the point with the largest residual is examined. If its
-  residual exceeds OUTLIER_LIMIT (1/64 tick), it is removed and the line is
-  refitted once. If that point is the newest, it is kept aside as a suspect
-  and the fit uses the older points. If the next newest point is also the
-  worst outlier while a suspect is kept, the older points are dropped and
-  the line is fitted to the suspect and the newest point. Otherwise the
+* With n ≥ 4, the point with the largest residual is examined, with
+  residuals taken in units of 1/64 tick. If its residual exceeds
+  OUTLIER_LIMIT (1/64 tick), it is removed and the line is refitted once.
+  If that point is the newest, it is kept aside as a suspect and the fit
+  uses the older points. If the next newest point is also the worst
+  outlier while a suspect is kept, the older points are dropped and the
+  line is fitted to the suspect and the newest point. Otherwise the
   suspect is discarded. A fit made without a suspect newest point is
   delivered normally and carries that point's id, so the point's relay is
   released by it.
@@ -625,253 +700,521 @@ with o = T − x.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Reserved bits read as zero and
-ignore writes. Writes to read-only registers are ignored. An access to an
-address not listed gives PSLVERR and reads zero.
+Registers are 32 bits wide and are decoded by word index, from PADDR[7:2].
+An access with any of PADDR[11:8] set, or to a word not listed below, gives
+PSLVERR, reads zero and changes nothing. PADDR[1:0] are ignored. Every
+access completes without wait states. Reserved bits read as zero and
+ignore writes, and writes to read-only fields are ignored. A write to a
+word sets all of its writable fields at once, so to change one field you
+write back the others as you read them.
 
 .. list-table::
    :header-rows: 1
 
    * - address
      - name
-     - access
      - reset
-     - fields
+     - contents
    * - 0x000
      - ID
-     - RO
-     - 0x4354_5355
-     - identification
+     - 0x4354_0200
+     - identification and version
    * - 0x004
-     - VERSION
-     - RO
-     - 0x0001_0000
-     - major 31:16, minor 15:0
-   * - 0x008
      - CTRL
+     - 0
+     - enable, root eligibility, relock, node ID
+   * - 0x008
+     - STATUS
+     - 0
+     - lock, role, table, hop and root of the node
+   * - 0x00C
+     - IRQ_STATUS
+     - 0
+     - interrupt status bits, write one to clear
+   * - 0x010
+     - IRQ_ENABLE
+     - 0
+     - interrupt enable bits
+   * - 0x014
+     - NT_LO
+     - 0
+     - live network time 31:0, reading takes the snapshot
+   * - 0x018
+     - NT_HI
+     - 0
+     - snapshot network time 63:32
+   * - 0x01C
+     - LOCAL_LO
+     - 0
+     - snapshot local time 31:0
+   * - 0x020
+     - LOCAL_HI
+     - 0
+     - snapshot local time 47:32
+   * - 0x024
+     - PRESET_LO
+     - 0
+     - local counter preset 31:0
+   * - 0x028
+     - PRESET_HI
+     - 0
+     - local counter preset 47:32, a write loads the counter
+   * - 0x02C
+     - RATE
+     - 0
+     - current rate
+   * - 0x030
+     - PHASE_ERR
+     - 0
+     - phase error of the last fit
+   * - 0x034
+     - TX_LATENCY
+     - 0
+     - TX latency
+   * - 0x038
+     - RX_LATENCY
+     - 0
+     - RX latency
+   * - 0x03C
+     - HOP_COMP
+     - 0
+     - hop compensation
+   * - 0x040
+     - SYNC_PERIOD
+     - 0x0004_C4B4
+     - root sync period
+   * - 0x044
+     - ROOT_TIMEOUT
+     - 0x0017_D784
+     - root timeout
+   * - 0x048
+     - BACKOFF
+     - 0x0834_0050
+     - backoff, retries and hop limit
+   * - 0x04C
+     - AGE_LIMIT
+     - 0x0001_DCD6
+     - age limit of table points
+   * - 0x050
+     - LIMITS
+     - 0x0050_0200
+     - outlier limit and phase alarm
+   * - 0x054
+     - SLEW
+     - 0xFFFF_000C
+     - slew shift and maximum
+   * - 0x058 to 0x064
+     - TMPL0 to TMPL3
+     - 0
+     - header template bytes
+   * - 0x068
+     - TMPL_CFG
+     - 0
+     - template mask, length and source offset
+   * - 0x06C
+     - STAMP_LO
+     - 0
+     - stamp queue head 31:0
+   * - 0x070
+     - STAMP_HI
+     - 0
+     - stamp queue head 53:32, tag, direction, valid
+   * - 0x074
+     - STAMP_POP
+     - 0
+     - a write removes the head
+   * - 0x078
+     - CMP0_LO
+     - 0
+     - compare channel 0 value 31:0
+   * - 0x07C
+     - CMP0_HI
+     - 0
+     - compare channel 0 value 47:32
+   * - 0x080
+     - CMP0_PERIOD
+     - 0
+     - compare channel 0 reload period
+   * - 0x084
+     - CMP1_LO
+     - 0
+     - compare channel 1 value 31:0
+   * - 0x088
+     - CMP1_HI
+     - 0
+     - compare channel 1 value 47:32
+   * - 0x08C
+     - CMP1_PERIOD
+     - 0
+     - compare channel 1 reload period
+   * - 0x090
+     - CMP_CTRL
+     - 0
+     - compare channel arm bits
+   * - 0x094
+     - PULSE_WIDTH
+     - 0
+     - pulse width
+   * - 0x098
+     - LAST_HOP
+     - 0
+     - hop count of the last accepted sync
+   * - 0x09C
+     - LAST_CORR
+     - 0
+     - path correction of the last accepted sync
+
+The fields are listed below. Access is RO (read only), RW (read and
+write), W1C (read, and a one written clears the bit) or WO (write only,
+reads zero).
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - access
+     - reset
+     - meaning
+   * - ID
+     - 31:16
+     - DEVICE
+     - RO
+     - 0x4354
+     - block identification
+   * - ID
+     - 15:8
+     - MAJOR
+     - RO
+     - 2
+     - major version of the register map
+   * - ID
+     - 7:0
+     - MINOR
+     - RO
+     - 0
+     - minor version
+   * - CTRL
+     - 0
+     - ENABLE
      - RW
      - 0
-     - 0 ENABLE, 1 ROOT_ELIGIBLE, 2 RELOCK (write 1, reads 0)
-   * - 0x00C
+     - block enable, see "Enable"
+   * - CTRL
+     - 1
+     - ROOT_ELIGIBLE
+     - RW
+     - 0
+     - the node may become root
+   * - CTRL
+     - 2
+     - RELOCK
+     - WO
+     - 0
+     - writing 1 clears lock, see "Relock and the phase alarm"
+   * - CTRL
+     - 31:16
      - NODE_ID
      - RW
      - 0
-     - 15:0 node ID
-   * - 0x010
-     - STATUS
+     - node ID, also the source address of sent frames
+   * - STATUS
+     - 0
+     - LOCKED
      - RO
      - 0
-     - 0 LOCKED, 1 IN_SYNC, 3:2 ROLE (0 unsynced, 1 follower, 2 root),
-       7:4 TABLE_POINTS, 15:8 HOP (parent's hop + 1 as follower, 0
-       otherwise), 31:16 ROOT_ID
-   * - 0x014
-     - IRQ_STATUS
+     - the timebase is locked
+   * - STATUS
+     - 1
+     - IN_SYNC
+     - RO
+     - 0
+     - locked and the last \|e\| within PHASE_ALARM
+   * - STATUS
+     - 3:2
+     - ROLE
+     - RO
+     - 0
+     - 0 unsynced, 1 follower, 2 root
+   * - STATUS
+     - 7:4
+     - TABLE_POINTS
+     - RO
+     - 0
+     - points in the regression table
+   * - STATUS
+     - 15:8
+     - HOP
+     - RO
+     - 0
+     - parent's hop + 1 as follower, 0 otherwise
+   * - STATUS
+     - 31:16
+     - ROOT_ID
+     - RO
+     - 0
+     - ID of the current root
+   * - IRQ_STATUS
+     - 15:0
+     - (bits)
      - W1C
      - 0
-     - interrupt bits, see below
-   * - 0x018
-     - IRQ_ENABLE
+     - interrupt status, see "Interrupts"
+   * - IRQ_ENABLE
+     - 15:0
+     - (bits)
      - RW
      - 0
-     - interrupt bits
-   * - 0x020
+     - interrupt enable, same bit positions
+   * - NT_LO
+     - 31:0
      - NT_LO
      - RO
      - 0
-     - network time 31:0 (16 fraction bits); reading takes the snapshot
-   * - 0x024
+     - live network time 31:0 (16 fraction bits)
+   * - NT_HI
+     - 31:0
      - NT_HI
      - RO
      - 0
-     - snapshot network time 63:32
-   * - 0x028
+     - snapshot network time 63:32 (whole ticks 47:16)
+   * - LOCAL_LO
+     - 31:0
      - LOCAL_LO
      - RO
      - 0
-     - snapshot local time 31:0
-   * - 0x02C
+     - snapshot local time 31:0, ticks
+   * - LOCAL_HI
+     - 15:0
      - LOCAL_HI
      - RO
      - 0
-     - snapshot local time 47:32 in 15:0
-   * - 0x030
+     - snapshot local time 47:32
+   * - PRESET_LO
+     - 31:0
      - PRESET_LO
      - RW
      - 0
-     - local preset 31:0
-   * - 0x034
+     - local counter preset 31:0
+   * - PRESET_HI
+     - 15:0
      - PRESET_HI
-     - RW
+     - WO
      - 0
-     - local preset 47:32 in 15:0; a write loads the counter if disabled
-   * - 0x038
+     - local counter preset 47:32, see "Local counter preset"
+   * - RATE
+     - 31:0
      - RATE
      - RO
      - 0
-     - current rate, sign-extended, 2\ :sup:`-40` per tick
-   * - 0x03C
+     - current rate, signed, 2\ :sup:`-40` per tick, sign-extended from
+       30 bits
+   * - PHASE_ERR
+     - 31:0
      - PHASE_ERR
      - RO
      - 0
      - e of the last fit, signed, 1/64 tick, saturated
-   * - 0x040
+   * - TX_LATENCY
+     - 23:0
      - TX_LATENCY
      - RW
      - 0
-     - 23:0, 1/64 tick
-   * - 0x044
+     - TX latency, 1/64 tick
+   * - RX_LATENCY
+     - 23:0
      - RX_LATENCY
      - RW
      - 0
-     - 23:0, 1/64 tick
-   * - 0x048
+     - RX latency, 1/64 tick
+   * - HOP_COMP
+     - 15:0
      - HOP_COMP
      - RW
      - 0
-     - 15:0, 1/64 tick
-   * - 0x050
+     - hop compensation, 1/64 tick
+   * - SYNC_PERIOD
+     - 23:0
      - SYNC_PERIOD
      - RW
-     - 80,000,000
-     - ticks
-   * - 0x054
+     - 312,500
+     - period of the root's syncs, a count of 256-tick units (3.2 us),
+       default 1 s
+   * - ROOT_TIMEOUT
+     - 23:0
      - ROOT_TIMEOUT
      - RW
-     - 400,000,000
-     - ticks
-   * - 0x058
-     - BACKOFF
+     - 1,562,500
+     - root timeout, a count of 256-tick units (3.2 us), default 5 s
+   * - BACKOFF
+     - 15:0
+     - BACKOFF_UNIT
      - RW
-     - 0x0304_0050
-     - 15:0 BACKOFF_UNIT ticks, 19:16 BACKOFF_EXP, 27:24 MAX_RETRIES
-   * - 0x05C
+     - 0x50
+     - backoff unit, ticks
+   * - BACKOFF
+     - 19:16
+     - BACKOFF_EXP
+     - RW
+     - 4
+     - backoff window exponent
+   * - BACKOFF
+     - 23:20
+     - MAX_RETRIES
+     - RW
+     - 3
+     - retries after a CCA abort
+   * - BACKOFF
+     - 31:24
      - HOP_LIMIT
      - RW
      - 8
-     - 7:0
-   * - 0x060
+     - hop limit
+   * - AGE_LIMIT
+     - 19:0
      - AGE_LIMIT
      - RW
      - 0x1_DCD6
-     - 19:0, units of 2\ :sup:`16` ticks (default about 100 s)
-   * - 0x064
+     - units of 2\ :sup:`16` ticks (default about 100 s)
+   * - LIMITS
+     - 15:0
      - OUTLIER_LIMIT
      - RW
      - 512
-     - 15:0, 1/64 tick (default 100 ns)
-   * - 0x068
-     - SLEW
-     - RW
-     - 0xFFFF_000C
-     - 4:0 SLEW_SHIFT, 31:16 SLEW_MAX (2\ :sup:`-24` per tick)
-   * - 0x06C
+     - 1/64 tick (default 100 ns)
+   * - LIMITS
+     - 31:16
      - PHASE_ALARM
      - RW
      - 80
-     - 15:0, ticks
-   * - 0x070 to 0x07C
-     - TMPL0 to TMPL3
+     - ticks
+   * - SLEW
+     - 4:0
+     - SLEW_SHIFT
+     - RW
+     - 12
+     - the slew lasts 2\ :sup:`SLEW_SHIFT` ticks
+   * - SLEW
+     - 31:16
+     - SLEW_MAX
+     - RW
+     - 0xFFFF
+     - slew clamp, 2\ :sup:`-24` per tick
+   * - TMPL0 to TMPL3
+     - 31:0
+     - template bytes
      - RW
      - 0
-     - template bytes, byte 4k+j in bits 8j+7:8j of TMPLk
-   * - 0x080
+     - byte 4k+j in bits 8j+7:8j of TMPLk
+   * - TMPL_CFG
+     - 15:0
      - TMPL_MASK
      - RW
      - 0
-     - 15:0, bit i set compares byte i
-   * - 0x084
-     - TMPL_CFG
+     - bit i set compares template byte i
+   * - TMPL_CFG
+     - 20:16
+     - TMPL_LEN
      - RW
      - 0
-     - 4:0 TMPL_LEN, 11:8 SRC_OFFSET
-   * - 0x090
+     - template length in bytes
+   * - TMPL_CFG
+     - 27:24
+     - SRC_OFFSET
+     - RW
+     - 0
+     - header offset of the 2-byte source address
+   * - STAMP_LO
+     - 31:0
      - STAMP_LO
      - RO
      - 0
      - head stamp 31:0
-   * - 0x094
+   * - STAMP_HI
+     - 21:0
      - STAMP_HI
      - RO
      - 0
-     - 21:0 head stamp 53:32, 27:24 tag, 28 TX, 31 VALID
-   * - 0x098
+     - head stamp 53:32
+   * - STAMP_HI
+     - 27:24
+     - TAG
+     - RO
+     - 0
+     - frame tag of the head, 0 for TX
+   * - STAMP_HI
+     - 28
+     - TX
+     - RO
+     - 0
+     - the head is a TX stamp
+   * - STAMP_HI
+     - 31
+     - VALID
+     - RO
+     - 0
+     - a head is present
+   * - STAMP_POP
+     - 31:0
      - STAMP_POP
      - WO
      - 0
      - any write removes the head
-   * - 0x0A0
-     - CMP0_LO
+   * - CMP0_LO, CMP1_LO
+     - 31:0
+     - value 31:0
      - RW
      - 0
-     - compare value 31:0, ticks
-   * - 0x0A4
-     - CMP0_HI
+     - compare value, ticks
+   * - CMP0_HI, CMP1_HI
+     - 15:0
+     - value 47:32
      - RW
      - 0
-     - compare value 47:32 in 15:0
-   * - 0x0A8
-     - CMP0_PERIOD
+     - compare value, ticks
+   * - CMP0_PERIOD, CMP1_PERIOD
+     - 31:0
+     - period
      - RW
      - 0
-     - ticks, 0 for one shot
-   * - 0x0AC
-     - CMP1_LO
+     - reload period, ticks, 0 for one shot
+   * - CMP_CTRL
+     - 0
+     - ARM0
      - RW
      - 0
-     -
-   * - 0x0B0
-     - CMP1_HI
+     - channel 0 armed, cleared by a one-shot fire or a step
+   * - CMP_CTRL
+     - 1
+     - ARM1
      - RW
      - 0
-     -
-   * - 0x0B4
-     - CMP1_PERIOD
-     - RW
-     - 0
-     -
-   * - 0x0B8
-     - CMP_CTRL
-     - RW
-     - 0
-     - 0 ARM0, 1 ARM1; cleared by a one-shot fire or a step
-   * - 0x0BC
+     - channel 1 armed, cleared by a one-shot fire or a step
+   * - PULSE_WIDTH
+     - 15:0
      - PULSE_WIDTH
      - RW
      - 0
-     - 15:0, cycles
-   * - 0x0C0
+     - pulse width, cycles
+   * - LAST_HOP
+     - 7:0
      - LAST_HOP
      - RO
      - 0
-     - 7:0 hop of the last accepted sync
-   * - 0x0C4
+     - hop field of the last accepted sync
+   * - LAST_CORR
+     - 31:0
      - LAST_CORR
      - RO
      - 0
-     - correction field of the last accepted sync, 16.16
-   * - 0x0D0
-     - CNT0
-     - RO, write clears
-     - 0
-     - 15:0 SYNC_ACCEPT, 31:16 FCS_ERROR
-   * - 0x0D4
-     - CNT1
-     - RO, write clears
-     - 0
-     - 15:0 TX_DONE, 31:16 CCA_ABORT
-   * - 0x0D8
-     - CNT2
-     - RO, write clears
-     - 0
-     - 15:0 FIT_DROP, 31:16 SYNC_DROP
-   * - 0x0DC
-     - CNT3
-     - RO, write clears
-     - 0
-     - 15:0 RADIO_ERROR
+     - correction field of the last accepted sync, signed 16.16 ticks
 
-The counters saturate at 0xFFFF. A write to a counter register clears both
-of its counters, and an increment in the same cycle is lost.
+The template bytes, TMPL_CFG, HOP_COMP and the TX and RX latencies are read
+while a frame is handled, so change them only while the block is disabled.
+The other configuration fields take effect in the cycle after the write.
+A CTRL write that sets ENABLE seeds the LFSR with the NODE_ID of the same
+write. To relock, write CTRL with RELOCK set and the other fields as read.
 
 Reading NT_LO returns the live network time and, in the same cycle, copies
 the network time and the local time into the snapshot that NT_HI,
@@ -887,7 +1230,13 @@ bit is set in the cycle after the report. For the timebase events (LOCK,
 PHASE_ALARM, TIME_STEP, CMP0, CMP1) the bit is therefore set two cycles
 after the apply or fire cycle, and the step is visible in NT_LO one cycle
 before its interrupt. A write-one-to-clear in the cycle in which the bit is
-set again leaves it set.
+set again leaves it set. An IRQ_ENABLE write takes effect on
+``tsu_host_irq`` in the cycle after its access phase.
+
+The block keeps no event counters. Every event that this specification
+says is counted sets its bit below instead, so you count events by
+enabling the bit and clearing it in the interrupt handler. A bit records
+that at least one such event happened since it was last cleared.
 
 .. list-table::
    :header-rows: 1
@@ -928,6 +1277,21 @@ set again leaves it set.
    * - 10
      - SYNC_ACCEPT
      - a sync frame was accepted
+   * - 11
+     - FCS_ERROR
+     - a frame failed its FCS or was truncated
+   * - 12
+     - TX_DONE
+     - a frame was sent completely
+   * - 13
+     - CCA_ABORT
+     - a TX attempt ended by cca_abort
+   * - 14
+     - SYNC_DROP
+     - a sync frame was dropped and counted by the flood rules
+   * - 15
+     - RADIO_ERROR
+     - a radio strobe was ignored and counted (see "Radio interface")
 
 Enable
 ------
@@ -951,19 +1315,19 @@ Errors
    * - event
      - result
    * - FCS failure or truncated frame
-     - stamp freed, no point, no relay, FCS_ERROR + 1
+     - stamp freed, no point, no relay, FCS_ERROR
    * - sync frame with a bad length or hop at or above HOP_LIMIT
      - treated as a non-sync frame, stamp kept for the host
    * - CCA abort
-     - TX stamp freed, CCA_ABORT + 1, retry after a new backoff, TX_FAIL
+     - TX stamp freed, CCA_ABORT, retry after a new backoff, TX_FAIL
        after MAX_RETRIES
    * - tx_start or cca_abort with no committed frame, second tx_start, late
        cca_abort
-     - ignored, RADIO_ERROR + 1
+     - ignored, RADIO_ERROR
    * - point during a fit
      - fit restarted with the new point
    * - fit with a rate outside the field
-     - dropped, FIT_DROP + 1 and interrupt
+     - dropped, FIT_DROP
    * - phase error above PHASE_ALARM while locked
      - PHASE_ALARM, slewing continues, out of sync until a fit within the
        limit or a relock
@@ -989,7 +1353,7 @@ Requests that meet
    * - W1C of an interrupt bit and its event
      - the bit stays set
    * - PRESET_HI write while enabled
-     - register updated, counter not loaded
+     - ignored, counter not loaded
    * - compare value write and a fire of that channel
      - fire with the old value, the written word replaces its half of the
        reloaded value
@@ -1011,5 +1375,5 @@ Requests that meet
      - both frames are handled normally
    * - SFD and a byte
      - the byte belongs to the previous frame
-   * - counter write and an increment
-     - the counter is cleared, the increment is lost
+   * - IRQ_ENABLE write and an event
+     - the bit is set, and the interrupt follows the written enable

@@ -4,32 +4,42 @@
 -- root-eligible and node 2 is not. Air frames go into a queue per receiver,
 -- where they can arrive twice through two parents or be lost. Time is
 -- abstract: timeouts, parent staleness, backoff expiry, fit outcomes and
--- CCA aborts are free choices.
+-- CCA aborts are free choices, except that the air keeps the lateness bound
+-- of the specification. A node hears a sync instance first at some copy,
+-- and every later copy ends within ROOT_TIMEOUT of that one, while a timeout
+-- comes at least ROOT_TIMEOUT after the node's last accepted sync. So a node
+-- cannot time out while a copy of an instance that it heard at or before its
+-- last accepted sync is still in flight anywhere, or still waits to be sent
+-- by another node.
 --
 -- Left out to keep the run under five minutes: the root sync period (a root
 -- may send at any time, up to MAX_SYNCS syncs in the whole run), the stagger
 -- of the election, promotion after PROMOTE_POINTS points instead of eight,
--- one retry instead of MAX_RETRIES, HOP_LIMIT of 3, and the fit pipeline
--- itself (fit_pipeline.m). Each receiver holds one frame in flight, so two
--- frames never overtake each other at one receiver, and a frame that meets
--- a full receiver is lost. A run with two frames per receiver and four
--- syncs does not finish in five minutes.
+-- one retry instead of MAX_RETRIES, HOP_LIMIT of 3, enable, reset, and the
+-- fit pipeline itself (fit_pipeline.m). Each receiver holds one frame in
+-- flight, so two frames never overtake each other at one receiver, and a
+-- frame that meets a full receiver is lost. With three syncs the run under
+-- the lateness bound does not finish in five minutes.
 
 const
   NODES: 3;
   SEQ_MOD: 8;                  -- 3-bit sequence numbers
   SEQ_HALF: 4;
-  MAX_SYNCS: 3;                -- syncs issued by all roots in one run
+  MAX_SYNCS: 2;                -- syncs issued by all roots in one run
+  MAX_TIMEOUTS: 0;             -- follower timeouts in one run, 0 for any number
   QUEUE_DEPTH: 1;
   HOP_LIMIT: 3;
   PROMOTE_POINTS: 2;
   MAX_RETRIES: 1;
-  -- Allow a timeout only once no frame is in flight or pending anywhere,
-  -- which stands for ROOT_TIMEOUT being longer than a flood takes.
-  TIMEOUT_WAITS_FOR_AIR: true;
-  -- Remember the root and sequence of the last committed relay across
-  -- epochs, so an adopted duplicate of it is not relayed twice.
-  RELAY_MEMORY: true;
+  -- Refuse a relay of the remembered root unless its sequence is newer than
+  -- the remembered one. False gives the earlier rule, which refused only the
+  -- remembered sequence itself.
+  RELAY_MEMORY_NEWER: true;
+  -- Exempt copies of the remembered root from the lateness bound, so they
+  -- can arrive however late while that root is remembered, as the
+  -- specification claims the memory allows. A copy that was exempt at a
+  -- timeout and finds another root remembered is lost, as the bound says.
+  LATE_REMEMBERED_ROOT: false;
   -- A new root continues from the newer of its own last sent sequence and
   -- the newest accepted one, so an earlier tenure of the same root ID
   -- never makes its syncs look old or duplicate.
@@ -99,7 +109,11 @@ var
   node: array [node_t] of node_state_t;
   air: array [node_t] of queue_t;
   issued: ghost_t;
-  relayed: array [node_t] of array [node_t] of array [ghost_t] of boolean;
+  timeouts: 0..MAX_TIMEOUTS;
+  relayed: array [node_t] of array [node_t] of array [seq_t] of boolean;
+  heard: array [node_t] of array [ghost_t] of boolean;
+  bounded: array [node_t] of array [ghost_t] of boolean;
+  overdue: array [node_t] of array [ghost_t] of boolean;
 
 function eligible(n: node_t): boolean;
 begin
@@ -113,17 +127,90 @@ begin
   return d >= 1 & d < SEQ_HALF;
 end;
 
-function air_quiet(): boolean;
+-- A copy of f may still reach n only before n's next timeout
+function bound_holds(n: node_t; f: frame_t): boolean;
+begin
+  if !bounded[n][f.ghost] then return false; endif;
+  if LATE_REMEMBERED_ROOT & !isundefined(node[n].last_root) then
+    if f.root = node[n].last_root then return false; endif;
+  endif;
+  return true;
+end;
+
+-- No copy that the bound keeps ahead of a timeout of n is still to come.
+-- A copy in flight to another node counts too, because that node may relay
+-- it to n.
+function timeout_allowed(n: node_t): boolean;
 begin
   for m: node_t do
     for i: slot_t do
-      if air[m].valid[i] then return false; endif;
+      if air[m].valid[i] then
+        if bound_holds(n, air[m].frame[i]) then return false; endif;
+      endif;
     endfor;
-    if node[m].relay = RELAY_WAIT | node[m].tx_busy then
-      return false;
+    if m != n then
+      if node[m].relay = RELAY_WAIT then
+        if bound_holds(n, node[m].relay_frame) then return false; endif;
+      endif;
+      if node[m].tx_busy then
+        if bound_holds(n, node[m].tx_frame) then return false; endif;
+      endif;
     endif;
   endfor;
   return true;
+end;
+
+-- A sync instance is live while a copy of it is in flight or waits to be sent
+function live(g: ghost_t): boolean;
+begin
+  for m: node_t do
+    for i: slot_t do
+      if air[m].valid[i] then
+        if air[m].frame[i].ghost = g then return true; endif;
+      endif;
+    endfor;
+    if node[m].relay = RELAY_WAIT then
+      if node[m].relay_frame.ghost = g then return true; endif;
+    endif;
+    if node[m].tx_busy then
+      if node[m].tx_frame.ghost = g then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Forget what nodes heard of instances that no copy is left of
+procedure collect();
+begin
+  for g: ghost_t do
+    if !live(g) then
+      for n: node_t do
+        heard[n][g] := false;
+        bounded[n][g] := false;
+        overdue[n][g] := false;
+      endfor;
+    endif;
+  endfor;
+end;
+
+-- Mark the live instances that a timeout of n leaves behind under the bound
+procedure pass_timeout(n: node_t);
+begin
+  for g: ghost_t do
+    if bounded[n][g] & live(g) then overdue[n][g] := true; endif;
+  endfor;
+  if MAX_TIMEOUTS > 0 then timeouts := timeouts + 1; endif;
+end;
+
+-- Refuse a relay that the relay memory covers
+function remembered(n: node_t; f: frame_t): boolean;
+begin
+  if isundefined(node[n].last_root) then return false; endif;
+  if node[n].last_root != f.root then return false; endif;
+  if RELAY_MEMORY_NEWER then
+    return !newer(f.seq, node[n].last_seq);
+  endif;
+  return f.seq = node[n].last_seq;
 end;
 
 -- Clear the relay and fit state of one node
@@ -218,8 +305,7 @@ begin
   drop_relay(n);
   node[n].tx_retry_ok := false;
   if f.hop + 1 < HOP_LIMIT then
-    if !(RELAY_MEMORY & !isundefined(node[n].last_root) &
-         node[n].last_root = f.root & node[n].last_seq = f.seq) then
+    if !remembered(n, f) then
       node[n].relay := RELAY_WAIT;
       node[n].relay_frame := f;
       node[n].relay_frame.src := n;
@@ -230,6 +316,9 @@ end;
 
 procedure accept(n: node_t; f: frame_t);
 begin
+  for g: ghost_t do
+    if heard[n][g] then bounded[n][g] := true; endif;
+  endfor;
   node[n].seq := f.seq;
   node[n].ghost := f.ghost;
   node[n].parent := f.src;
@@ -292,12 +381,18 @@ startstate "cold start"
       undefine air[n].frame[i];
     endfor;
     for r: node_t do
-      for g: ghost_t do
-        relayed[n][r][g] := false;
+      for s: seq_t do
+        relayed[n][r][s] := false;
       endfor;
+    endfor;
+    for g: ghost_t do
+      heard[n][g] := false;
+      bounded[n][g] := false;
+      overdue[n][g] := false;
     endfor;
   endfor;
   issued := 0;
+  timeouts := 0;
 endstartstate;
 
 ruleset n: node_t do
@@ -312,33 +407,40 @@ ruleset n: node_t do
       f := air[n].frame[i];
       remove_frame(n, i);
 
-      if f.root = n then
-        -- drop and count
-      elsif node[n].role = UNSYNCED | f.root < node[n].root then
-        if node[n].role != UNSYNCED then new_epoch(n); endif;
-        node[n].role := FOLLOWER;
-        node[n].root := f.root;
-        accept(n, f);
-      elsif f.root > node[n].root then
-        -- drop and count
-      elsif node[n].role = ROOT then
-        error "root heard a frame of its own root ID from a follower";
-      elsif newer(f.seq, node[n].seq) then
-        if f.src = node[n].parent | f.hop <= node[n].parent_hop | node[n].parent_stale then
-          assert f.ghost > node[n].ghost "accepted sequence is not newer";
-          accept(n, f);
-        endif;
-      elsif f.seq = node[n].seq then
-        assert f.ghost = node[n].ghost "same wire sequence, different sync";
-        if f.hop < node[n].parent_hop then
-          node[n].parent := f.src;
-          node[n].parent_hop := f.hop;
-        endif;
-      elsif newer(node[n].seq, f.seq) | (f.seq + SEQ_MOD - node[n].seq) % SEQ_MOD = SEQ_HALF then
-        -- older, drop and count
+      if overdue[n][f.ghost] &
+         (isundefined(node[n].last_root) | f.root != node[n].last_root) then
+        -- past the bound, so this copy never arrives
       else
-        error "frame matches no row";
+        heard[n][f.ghost] := true;
+        if f.root = n then
+          -- drop and count
+        elsif node[n].role = UNSYNCED | f.root < node[n].root then
+          if node[n].role != UNSYNCED then new_epoch(n); endif;
+          node[n].role := FOLLOWER;
+          node[n].root := f.root;
+          accept(n, f);
+        elsif f.root > node[n].root then
+          -- drop and count
+        elsif node[n].role = ROOT then
+          error "root heard a frame of its own root ID from a follower";
+        elsif newer(f.seq, node[n].seq) then
+          if f.src = node[n].parent | f.hop <= node[n].parent_hop | node[n].parent_stale then
+            assert f.ghost > node[n].ghost "accepted sequence is not newer";
+            accept(n, f);
+          endif;
+        elsif f.seq = node[n].seq then
+          assert f.ghost = node[n].ghost "same wire sequence, different sync";
+          if f.hop < node[n].parent_hop then
+            node[n].parent := f.src;
+            node[n].parent_hop := f.hop;
+          endif;
+        elsif newer(node[n].seq, f.seq) | (f.seq + SEQ_MOD - node[n].seq) % SEQ_MOD = SEQ_HALF then
+          -- older, drop and count
+        else
+          error "frame matches no row";
+        endif;
       endif;
+      collect();
     endrule;
 
     rule "lose frame"
@@ -346,6 +448,7 @@ ruleset n: node_t do
     ==>
     begin
       remove_frame(n, i);
+      collect();
     endrule;
   endruleset;
 
@@ -355,6 +458,7 @@ ruleset n: node_t do
   ==>
   begin
     request_sync(n, (node[n].seq + 1) % SEQ_MOD);
+    collect();
   endrule;
 
   -- Parent stale after 1.5 sync periods
@@ -363,26 +467,31 @@ ruleset n: node_t do
   ==>
   begin
     node[n].parent_stale := true;
+    collect();
   endrule;
 
   -- Follower timeout
   rule "root timeout"
-    node[n].role = FOLLOWER & (!TIMEOUT_WAITS_FOR_AIR | air_quiet())
+    node[n].role = FOLLOWER & (MAX_TIMEOUTS = 0 | timeouts < MAX_TIMEOUTS) &
+    timeout_allowed(n)
   ==>
   begin
+    pass_timeout(n);
     if eligible(n) then
       become_root(n, false);
     else
       become_unsynced(n);
     endif;
+    collect();
   endrule;
 
   -- Election from unsynced
   rule "election"
-    node[n].role = UNSYNCED & eligible(n) & (!TIMEOUT_WAITS_FOR_AIR | air_quiet())
+    node[n].role = UNSYNCED & eligible(n) & timeout_allowed(n)
   ==>
   begin
     become_root(n, true);
+    collect();
   endrule;
 
   -- Promotion of a lower-ID follower
@@ -392,6 +501,7 @@ ruleset n: node_t do
   ==>
   begin
     become_root(n, false);
+    collect();
   endrule;
 
   -- Fit of the newest point applied, in or out of sync
@@ -411,6 +521,7 @@ ruleset n: node_t do
         endif;
       endif;
       undefine node[n].fit_ghost;
+      collect();
     endrule;
   endruleset;
 
@@ -424,6 +535,7 @@ ruleset n: node_t do
       drop_relay(n);
     endif;
     undefine node[n].fit_ghost;
+    collect();
   endrule;
 
   rule "backoff expired"
@@ -431,6 +543,7 @@ ruleset n: node_t do
   ==>
   begin
     node[n].relay_backoff := true;
+    collect();
   endrule;
 
   -- Release a relay or root sync to the transmitter
@@ -452,6 +565,7 @@ ruleset n: node_t do
       node[n].last_seq := node[n].relay_frame.seq;
     endif;
     drop_relay(n);
+    collect();
   endrule;
 
   rule "tx done"
@@ -459,9 +573,9 @@ ruleset n: node_t do
   ==>
   begin
     if !node[n].tx_is_sync then
-      assert !relayed[n][node[n].tx_frame.root][node[n].tx_frame.ghost]
-        "second relay of one sequence";
-      relayed[n][node[n].tx_frame.root][node[n].tx_frame.ghost] := true;
+      assert !relayed[n][node[n].tx_frame.root][node[n].tx_frame.seq]
+        "second relay of one root and sequence";
+      relayed[n][node[n].tx_frame.root][node[n].tx_frame.seq] := true;
     endif;
     broadcast(n, node[n].tx_frame);
     node[n].tx_busy := false;
@@ -469,6 +583,7 @@ ruleset n: node_t do
     node[n].tx_retry_ok := false;
     node[n].tx_retries := 0;
     node[n].tx_is_sync := false;
+    collect();
   endrule;
 
   rule "cca abort"
@@ -489,6 +604,7 @@ ruleset n: node_t do
     node[n].tx_retry_ok := false;
     node[n].tx_retries := 0;
     node[n].tx_is_sync := false;
+    collect();
   endrule;
 
 endruleset;
@@ -502,6 +618,7 @@ rule "idle"
   endforall
 ==>
 begin
+  collect();
 endrule;
 
 invariant "one root ID per root"

@@ -16,26 +16,28 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db  # noqa: E402
 from dv.model.flood import (  # noqa: E402
     APPLY_LATENCY,
     POINTS_TO_PROMOTE,
+    START_UP_STEPS,
+    UNIT_TICKS,
     FloodConfig,
     FloodNode,
-    Lfsr,
     NetworkModel,
     Role,
     Row,
     SyncFrame,
     TimebaseModel,
     compare_fires,
+    draw_sequence,
     frame_ticks,
     local_diff,
 )
 from dv.model.frames import SyncFields, Template, air_bytes, rx_verdict, with_fcs  # noqa: E402
-from dv.model.regmap import REGISTERS, irq_mask  # noqa: E402
+from dv.model.regmap import REGISTERS, irq_mask, place  # noqa: E402
 from dv.model.timing import AIR_MASK, LOCAL_MASK  # noqa: E402
 from dv.tb.env import AttemptPlan, PhaseAlarmHost, TsuEnv, interpolate_nt  # noqa: E402
 
-# Simulation settings
-SYNC_PERIOD = 5_000
-ROOT_TIMEOUT = 12_000
+# Simulation settings, timers in whole 256-tick units
+SYNC_PERIOD = 20 * UNIT_TICKS
+ROOT_TIMEOUT = 47 * UNIT_TICKS
 BACKOFF_UNIT = 32
 BACKOFF_EXP = 3
 MAX_RETRIES = 2
@@ -58,6 +60,7 @@ SAMPLE_SPACING = 100
 
 BACKOFF_WINDOW = ((1 << BACKOFF_EXP) - 1) * BACKOFF_UNIT
 TIMEBASE_IRQ_DELAY = 2
+RELEASE_TO_VALID = 3
 TIMEOUT = {"timeout_time": 200, "timeout_unit": "ms"}
 
 
@@ -106,10 +109,29 @@ async def status(node):
 
 
 async def counters(node):
-    cnt0, cnt1, cnt2, cnt3 = [await node.read(f"CNT{k}") for k in range(4)]
-    return dict(sync_accept=cnt0 & 0xFFFF, fcs_error=cnt0 >> 16, tx_done=cnt1 & 0xFFFF,
-                cca_abort=cnt1 >> 16, fit_drop=cnt2 & 0xFFFF, sync_drop=cnt2 >> 16,
-                radio_error=cnt3 & 0xFFFF)
+    """Event counts of the host, which counts the event interrupt bits from the test's start."""
+    counts = await node.event_counts()
+    return dict(sync_accept=counts["SYNC_ACCEPT"], fcs_error=counts["FCS_ERROR"],
+                tx_done=counts["TX_DONE"], cca_abort=counts["CCA_ABORT"],
+                fit_drop=counts["FIT_DROP"], sync_drop=counts["SYNC_DROP"],
+                radio_error=counts["RADIO_ERROR"])
+
+
+class Quiet:
+    """Holds the host's event polls off, so that the test can drive APB cycle by cycle."""
+
+    def __init__(self, node):
+        self.node = node
+
+    async def __aenter__(self):
+        if self.node.events is not None:
+            await self.node.events.pause()
+        assert not self.node.lock.locked(), f"node {self.node.index}: APB master busy"
+        return self.node
+
+    async def __aexit__(self, *exc):
+        if self.node.events is not None:
+            self.node.events.resume()
 
 
 # Edge recorder for the irq and pulse outputs
@@ -166,8 +188,9 @@ def flood_config(node_id, eligible=False, **overrides):
                   max_retries=MAX_RETRIES, hop_limit=HOP_LIMIT, hop_comp=HOP_COMP)
     values.update(overrides)
     cfg = FloodConfig(**values)
-    assert cfg.timeout_rule_holds(frame_ticks(template_for(node_id).length, TX_LATENCY)), (
-        "ROOT_TIMEOUT too short for the flood timing rule")
+    assert cfg.timers_whole(), "SYNC_PERIOD and ROOT_TIMEOUT must be whole units"
+    assert cfg.copy_rule_holds(frame_ticks(template_for(node_id).length, TX_LATENCY)), (
+        "ROOT_TIMEOUT too short for the late copies of the test topologies")
     return cfg
 
 
@@ -207,6 +230,8 @@ async def start_env(dut, seed, ppm, watchdog_cycles):
     env = TsuEnv(dut, nodes=len(ppm), ppm=ppm, seed=seed, watchdog_cycles=watchdog_cycles)
     env.collisions = Collisions(env)
     await env.start()
+    for node in env.nodes:
+        node.count_events()
     dut._log.info("seed %d, clocks at %s ppm", seed, ", ".join(f"{value:+.1f}" for value in ppm))
     return env
 
@@ -225,6 +250,22 @@ async def configure_all(env, configs, **kwargs):
     tasks = [cocotb.start_soon(configure(node, cfg, **kwargs))
              for node, cfg in zip(env.nodes, configs)]
     await gather(*tasks)
+
+
+async def enable_at(node, cfg, lead=4):
+    """Set CTRL.ENABLE with an access phase at a known edge; returns the edge that ends cycle E.
+
+    E is the first cycle in which the register holds the enable.
+    """
+    control = node.model.values["CTRL"] & ~(place("ENABLE", 1) | place("ROOT_ELIGIBLE", 1))
+    value = control | place("ENABLE", 1) | place("ROOT_ELIGIBLE", int(cfg.root_eligible))
+    async with Quiet(node):
+        await node.wait_edge(node.last_edge() + lead)
+        access = node.last_edge() + 2
+        node.model.write("CTRL", value)
+        _, error = await node.apb_direct(REGISTERS["CTRL"].offset, write=True, data=value)
+    assert not error, "PSLVERR on CTRL"
+    return access + 1
 
 
 async def enable_all(env, configs, indices=None):
@@ -364,7 +405,8 @@ async def replay_counters(env, configs, log, enabled=None):
                     arrivals.append((last, fields))
         arrivals.sort(key=lambda item: item[0])
         model = FloodNode(configs[i])
-        model.enable(mapping.local(arrivals[0][0]) - 1 if arrivals else 0)
+        first = mapping.local(arrivals[0][0]) if arrivals else 0
+        model.enable(first - START_UP_STEPS - 8)
         for last, fields in arrivals:
             local = mapping.local(last)
             decision = model.receive(local + 3, frame_model(fields), last_byte=local)
@@ -697,15 +739,6 @@ class TxFollower:
                 first = self.local(attempt.first_edge)
                 model.advance(first)
                 relay = model.relay
-
-                # Let a timeout that the model places a few ticks late make the node root, because
-                # the specification leaves open in which cycle of a frame the timeout restarts
-                due = model.deadline()
-                if relay is None and due is not None and 0 < local_diff(due, first) <= 8:
-                    node.log.info("node %d: model timeout moved %d ticks earlier", node.index,
-                                  local_diff(due, first))
-                    model.advance(due)
-                    model.next_sync_at = first
                 if relay is None and model.role == Role.ROOT:
                     relay = model.start_root_sync(model.next_sync_at, model.seq)
                     relay.attempts = -1
@@ -897,14 +930,14 @@ async def test_two_parents(dut):
 async def test_acceptance_table(dut):
     """Election of a lone eligible node, then every row of the acceptance table."""
     env = await start_env(dut, 35, [-140.0], watchdog_cycles=400_000)
+    findings = Findings(dut._log)
     cfg = flood_config(0x0043, eligible=True)
     node = env.nodes[0]
     await configure(node, cfg)
     mapping = await local_map(node)
 
-    # Enable and check the election instant against the model's stagger
-    await node.enable(root_eligible=True)
-    enabled = node.last_edge() + 1
+    # Enable and check the election instant against the model's timer and stagger
+    enabled = await enable_at(node, cfg)
     target = DirectedNode(env, 0, cfg, mapping)
     target.model.enable(mapping.local(enabled))
     election = mapping.edge(target.model.deadline())
@@ -920,6 +953,18 @@ async def test_acceptance_table(dut):
         else node.radio.frames[0]
     fields = decode(first, template_for(cfg.node_id))
     assert (fields.root, fields.seq, fields.hop) == (cfg.node_id, 1, 0), f"first sync {fields}"
+    findings.expect(first.attempt.first_edge == election + RELEASE_TO_VALID,
+                    f"first sync offered at edge {first.attempt.first_edge}, model election at "
+                    f"{election}, expected {RELEASE_TO_VALID} cycles later")
+
+    # Check that the next syncs follow exactly one sync period apart
+    second = await env.air.wait_frame(tx=0, timeout_cycles=2 * SYNC_PERIOD)
+    target.model.advance(target.now_local())
+    requests = [mapping.edge(at) for at, _ in target.model.sync_requests]
+    dut._log.info("sync requests of the model at edges %s, second sync offered at %d", requests,
+                  second.attempt.first_edge)
+    findings.expect(len(requests) >= 2 and second.attempt.first_edge == requests[1] + RELEASE_TO_VALID,
+                    f"second sync offered at edge {second.attempt.first_edge}, model requests {requests}")
 
     # Frames a root drops and counts
     for root_id in (cfg.node_id, 0x0090):
@@ -946,16 +991,25 @@ async def test_acceptance_table(dut):
     await target.check_status("older, same and hop-limit frames")
     await target.check_counters("older, same and hop-limit frames")
 
-    # A worse sender is dropped while the parent is fresh and accepted once it is stale
+    # A worse sender is dropped while the parent is fresh, also just before the model's stale
+    # instant, and accepted just after it
     far.seq = lower.seq
     _, _, decision = await target.deliver(far, hop=2)
     assert decision.row == Row.OTHER_SENDER
-    await node.cycles(cfg.stale_after() + 200)
+    stale = mapping.edge(target.model.expiry(target.model.timer_start, cfg.stale_units()))
+    frame_edges = 1 + frame_ticks(template_for(far.address).length) + 12
+    await node.wait_edge(stale - 120 - frame_edges)
+    _, last, decision = await target.deliver(far, hop=2)
+    dut._log.info("worse sender decided %d cycles before the stale instant", stale - last - 3)
+    assert decision.row == Row.OTHER_SENDER, f"model row {decision.row}"
+    await target.check_status("worse sender before the stale instant")
+    await node.wait_edge(stale + 60)
     _, _, decision = await target.deliver(far, hop=2)
     assert decision.row == Row.ACCEPT, f"model row {decision.row}"
     await target.check_status("stale parent replaced")
     await target.check_counters("end")
     report_coverage(dut)
+    findings.done()
 
 
 @cocotb.test(**TIMEOUT)
@@ -1258,7 +1312,12 @@ async def test_single_hop_accuracy(dut):
     env = await start_env(dut, 71, ppm, watchdog_cycles=ROOT_TIMEOUT + 40 * SYNC_PERIOD)
     configs = [flood_config(0x0001, eligible=True), flood_config(0x0002)]
     line(env, 2)
-    await configure_all(env, configs)
+
+    # Give noisy SFD reports room to come early
+    rx_latency = RX_LATENCY + env.air.noise_margin()
+    dut._log.info("SFD noise %.1f ns RMS, seed %d, RX latency %d", env.air.sfd_noise_ns,
+                  env.air.sfd_noise_seed, rx_latency)
+    await configure_all(env, configs, rx_latency=rx_latency)
     await enable_all(env, configs)
     await converge(env, [1], ROOT_TIMEOUT + 8 * SYNC_PERIOD)
     await wait_ticks(env, 8 * SYNC_PERIOD)
@@ -1268,19 +1327,31 @@ async def test_single_hop_accuracy(dut):
     errors = compare_snapshots(*snaps)
     mean_abs = sum(abs(e) for e in errors) / len(errors)
     mean_signed = sum(errors) / len(errors)
-    dut._log.info("ACCURACY single_hop mean_abs_ns=%.3f mean_signed_ns=%.3f max_abs_ns=%.3f "
-                  "samples=%d ppm=%s", mean_abs, mean_signed, max(abs(e) for e in errors),
-                  len(errors), ppm)
+    dut._log.info("ACCURACY single_hop noise_ns=%.1f drawn_rms_ns=%.2f draws=%d mean_abs_ns=%.3f "
+                  "mean_signed_ns=%.3f max_abs_ns=%.3f samples=%d ppm=%s", env.air.sfd_noise_ns,
+                  env.air.noise_rms_ns(), len(env.air.noise_draws), mean_abs, mean_signed,
+                  max(abs(e) for e in errors), len(errors), ppm)
 
     # Program compare channel 0 of both nodes to one network time
     outputs = [Outputs(node) for node in env.nodes]
-    before = [await node.snapshot() for node in env.nodes]
-    compare = int(nt_ticks(before[0])) + 2000
+    start = [await node.snapshot() for node in env.nodes]
+    compare = int(nt_ticks(start[0])) + 2000
     for node in env.nodes:
         await node.configure(PULSE_WIDTH=8, CMP0_PERIOD=0, CMP0_LO=compare & 0xFFFFFFFF,
                              CMP0_HI=compare >> 32, CMP_CTRL=1)
-    await wait_ticks(env, 3000)
-    after = [await node.snapshot() for node in env.nodes]
+
+    # Bracket each fire by snapshots about 30 cycles apart, because a slew
+    # bends network time and a wider bracket interpolates it less exactly
+    async def bracket(node, snap):
+        expected = snap.edge + int(compare - nt_ticks(snap))
+        await node.wait_edge(expected - 24)
+        first = await node.snapshot()
+        await node.wait_edge(expected + 8)
+        return first, await node.snapshot()
+
+    tasks = [cocotb.start_soon(bracket(node, start[i])) for i, node in enumerate(env.nodes)]
+    brackets = [await task for task in tasks]
+    await wait_ticks(env, 100)
     rises = [out.pulse_rises for out in outputs]
     assert all(len(r) == 1 for r in rises), f"pulse rises {rises}"
 
@@ -1288,13 +1359,19 @@ async def test_single_hop_accuracy(dut):
     # The pulse is first seen high in the cycle after the edge that fired.
     for i, node in enumerate(env.nodes):
         fire = rises[i][0] - 1
+        before, after = brackets[i]
+        assert before.edge < fire - 1 and after.edge > fire, (
+            f"node {i}: fire at edge {fire} outside the snapshots at {before.edge} and {after.edge}")
         for edge, fires in ((fire, True), (fire - 1, False)):
-            nt = interpolate_nt([before[i], after[i]], node.edge_time(edge))
+            nt = interpolate_nt([before, after], node.edge_time(edge))
             assert compare_fires(int(nt * (1 << 40)), compare) == fires, (
                 f"node {i}: pulse from edge {fire}, NT {float(nt):.4f} at edge {edge}, C {compare}")
     times = [env.nodes[i].edge_time(rises[i][0] - 1) for i in range(2)]
     skew_ticks = abs(times[1] - times[0]) / env.nodes[0].tick_fs
-    dut._log.info("ACCURACY pulse skew_ns=%.3f", skew_ticks * TICK_NS)
+    middle = (times[0] + times[1]) // 2
+    held = interpolate_nt(list(brackets[1]), middle) - interpolate_nt(list(brackets[0]), middle)
+    dut._log.info("ACCURACY pulse skew_ns=%.3f nt_difference_ns=%.3f", skew_ticks * TICK_NS,
+                  float(held) * TICK_NS)
     assert mean_abs < SINGLE_HOP_MEAN_ABS_NS, f"mean |error| {mean_abs:.2f} ns"
     assert abs(mean_signed) < SINGLE_HOP_MEAN_SIGNED_NS, f"mean error {mean_signed:.2f} ns"
     assert skew_ticks <= PULSE_SKEW_TICKS, f"pulse skew {skew_ticks:.2f} ticks"
@@ -1308,7 +1385,12 @@ async def test_four_hop_chain(dut):
     env = await start_env(dut, 81, ppm, watchdog_cycles=ROOT_TIMEOUT + 50 * SYNC_PERIOD)
     configs = [flood_config(0x0001, eligible=True)] + [flood_config(0x0010 + i) for i in range(1, 5)]
     line(env, 5)
-    await configure_all(env, configs)
+
+    # Give noisy SFD reports room to come early
+    rx_latency = RX_LATENCY + env.air.noise_margin()
+    dut._log.info("SFD noise %.1f ns RMS, seed %d, RX latency %d", env.air.sfd_noise_ns,
+                  env.air.sfd_noise_seed, rx_latency)
+    await configure_all(env, configs, rx_latency=rx_latency)
     await enable_all(env, configs)
     links = [[abs(i - j) == 1 for j in range(5)] for i in range(5)]
     hops = NetworkModel(configs, links).reached(0)
@@ -1323,8 +1405,9 @@ async def test_four_hop_chain(dut):
     errors = compare_snapshots(*snaps)
     mean_abs = sum(abs(e) for e in errors) / len(errors)
     worst = max(abs(e) for e in errors)
-    dut._log.info("ACCURACY hop_four mean_abs_ns=%.3f mean_signed_ns=%.3f max_abs_ns=%.3f",
-                  mean_abs, sum(errors) / len(errors), worst)
+    dut._log.info("ACCURACY hop_four noise_ns=%.1f drawn_rms_ns=%.2f draws=%d mean_abs_ns=%.3f "
+                  "mean_signed_ns=%.3f max_abs_ns=%.3f", env.air.sfd_noise_ns, env.air.noise_rms_ns(),
+                  len(env.air.noise_draws), mean_abs, sum(errors) / len(errors), worst)
     check_one_relay_per_sequence(env, configs)
     check_relays_after_fit(env, configs, dut._log)
     await replay_counters(env, configs, dut._log)
@@ -1532,8 +1615,8 @@ async def test_lock_from_second_point(dut):
 
     # Read NT_LO in the apply cycle and two cycles later. The apply cycle still shows
     # the old line at the reset rate of 0, and the target is reached one cycle after it.
-    await node.wait_edge(first_apply - 2)
-    async with node.lock:
+    async with Quiet(node):
+        await node.wait_edge(first_apply - 2)
         nt_apply, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
         nt_after, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
     apply_local = mapping.local(first_apply)
@@ -1577,8 +1660,8 @@ async def test_lock_from_second_point(dut):
     await node.configure(CMP_CTRL=3)
     _, last, _ = await target.deliver(root)
     second_apply = apply_edge(mapping, last)
-    await node.wait_edge(second_apply - 2)
-    async with node.lock:
+    async with Quiet(node):
+        await node.wait_edge(second_apply - 2)
         nt_apply, _ = await node.apb_direct(REGISTERS["NT_LO"].offset)
     old_nt = target_nt + (mapping.local(second_apply) - apply_local) * (1 << 16)
     findings.expect(nt_apply == old_nt & 0xFFFFFFFF,
@@ -1719,8 +1802,8 @@ async def test_faults_in_network(dut):
     report_coverage(dut)
 
 
-# Siblings whose LFSR draws 2 to 9 all differ by at least two backoff units
-SIBLING_IDS = (0x0111, 0x0711)
+# Siblings whose first eight relay draws all differ by at least two backoff units
+SIBLING_IDS = (0x0111, 0x0911)
 
 
 @cocotb.test(**TIMEOUT)
@@ -1733,10 +1816,10 @@ async def test_sibling_relays_apart(dut):
     configs += [flood_config(0x0023)]
     for a, b in ((0, 1), (0, 2), (1, 2), (1, 3), (2, 3)):
         env.air.connect(a, b)
-    for k in range(2, 10):
-        units = [Lfsr(node_id) for node_id in SIBLING_IDS]
-        draws = [[unit.draw(BACKOFF_EXP) for _ in range(k)][-1] for unit in units]
-        assert abs(draws[0] - draws[1]) >= 2, f"draw {k} of the siblings: {draws}"
+    sequences = [draw_sequence(node_id, BACKOFF_EXP, 9) for node_id in SIBLING_IDS]
+    for k in range(1, 9):
+        draws = [sequence[k] for sequence in sequences]
+        assert abs(draws[0] - draws[1]) >= 2, f"relay draw {k} of the siblings: {draws}"
     await configure_all(env, configs)
 
     # Enable the root first, then the siblings and their shared neighbour
@@ -1870,3 +1953,308 @@ async def test_newer_sequence_during_relay(dut):
     await target.check_counters("end")
     report_coverage(dut)
     findings.done()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_late_copy_after_timeout(dut):
+    """A late copy of a relayed sequence, adopted after a timeout to unsynced, is never relayed."""
+    env, cfg, node, mapping = await directed_setup(dut, 171, ppm=-51.0, irq_names=())
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    follower = TxFollower(target)
+    root = VirtualRoot(env, 0x0011, address=0x0111)
+    template = template_for(cfg.node_id)
+
+    # Lock, then relay sequences 2 and 3
+    for _ in range(3):
+        await target.deliver(root)
+        await node.cycles(SYNC_PERIOD)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    assert sent == [2, 3], f"relayed sequences {sent}"
+    assert target.model.last_committed == (root.root_id, 3), target.model.last_committed
+
+    # Time out to unsynced at the model's instant
+    timeout = mapping.edge(target.model.deadline())
+    await node.wait_edge(timeout - 40)
+    current = await status(node)
+    assert current.role == Role.FOLLOWER, f"timed out before the model's instant: {current}"
+    await node.wait_edge(timeout + 40)
+    current = await target.check_status("after the root timeout")
+    assert current.role == Role.UNSYNCED, f"{current}"
+
+    # A late copy of sequence 2 is adopted without a relay, and so is a copy of sequence 3
+    _, _, decision = await target.deliver(root, seq=2)
+    assert decision.row == Row.ADOPT and decision.relay_hop is None, f"model {decision}"
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    await target.check_status("late copy of sequence 2 adopted")
+    _, _, decision = await target.deliver(root, seq=3)
+    assert decision.row == Row.ACCEPT and decision.relay_hop is None, f"model {decision}"
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    current = await target.check_status("copy of sequence 3 accepted")
+    assert current.locked and current.in_sync, f"{current}"
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    assert sent == [2, 3], f"relayed sequences {sent} after the late copies"
+
+    # The next sequence is newer than the remembered one and is relayed once
+    root.seq = 3
+    _, _, decision = await target.deliver(root)
+    assert decision.relay_hop == 1, f"model {decision}"
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW + 1000)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences: %s", sent)
+    assert sent == [2, 3, 4], f"relayed sequences {sent}"
+    follower.stop()
+    follower.check(findings, kinds=("relay",))
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+def frame_air_ticks(cfg):
+    """Cycles from a sync request to the receiver's decision on its frame, with margin."""
+    return RELEASE_TO_VALID + 1 + TX_LATENCY // 64 + RX_LATENCY // 64 + 2 \
+        + frame_ticks(template_for(cfg.node_id).length) + 3 + 8
+
+
+@cocotb.test(**TIMEOUT)
+async def test_cold_start_shared_low_bits(dut):
+    """Node IDs that share their low byte draw different staggers, so exactly one elects itself."""
+    ids = [0x0101, 0x0201, 0x0301]
+    ppm = [-88.0, 12.0, 131.0]
+    env = await start_env(dut, 13, ppm, watchdog_cycles=ROOT_TIMEOUT + 20 * SYNC_PERIOD)
+    findings = Findings(dut._log)
+    configs = [flood_config(node_id, eligible=True) for node_id in ids]
+    mesh(env, len(ids))
+    await configure_all(env, configs)
+    maps = [await local_map(node) for node in env.nodes]
+
+    # Check that the model gives the three nodes different staggers
+    staggers = [draw_sequence(node_id, BACKOFF_EXP, 1)[0] for node_id in ids]
+    dut._log.info("ids %s share bits 7:0, model staggers %s slots", [hex(i) for i in ids], staggers)
+    assert len(set(staggers)) == len(ids), f"equal staggers {staggers}"
+
+    # Enable the three nodes together and place each election with the model
+    tasks = [cocotb.start_soon(enable_at(node, cfg)) for node, cfg in zip(env.nodes, configs)]
+    enabled = [await task for task in tasks]
+    watch = RoleWatch(env)
+    models = [FloodNode(cfg) for cfg in configs]
+    for model, mapping, edge in zip(models, maps, enabled):
+        model.enable(mapping.local(edge))
+    elections = [mapping.edge(model.deadline()) for model, mapping in zip(models, maps)]
+    times = [node.edge_time(edge) for node, edge in zip(env.nodes, elections)]
+    first = min(range(len(ids)), key=lambda i: times[i])
+    tick = env.nodes[first].tick_fs
+    gaps = sorted((times[i] - times[first]) / tick for i in range(len(ids)) if i != first)
+    dut._log.info("enable edges %s, model elections at edges %s, node %d first, others %s ticks later",
+                  enabled, elections, first, [f"{gap:.1f}" for gap in gaps])
+    assert gaps[0] > frame_air_ticks(configs[first]), (
+        "the model's elections are too close for the first sync to arrive before the next")
+    assert first == min(range(len(ids)), key=lambda i: ids[i]), "premise: lowest ID elects first"
+
+    # Check the first sync on air against the model's election
+    frame = await env.air.wait_frame(timeout_cycles=ROOT_TIMEOUT + 2 * BACKOFF_WINDOW + 2000)
+    fields = decode(frame, template_for(configs[frame.tx].node_id))
+    dut._log.info("first sync from node %d offered at edge %d: %s", frame.tx,
+                  frame.attempt.first_edge, fields)
+    assert frame.tx == first and (fields.root, fields.seq, fields.hop) == (ids[first], 1, 0), (
+        f"first sync from node {frame.tx}: {fields}")
+    findings.expect(frame.attempt.first_edge == elections[first] + RELEASE_TO_VALID,
+                    f"first sync offered at edge {frame.attempt.first_edge}, model election at "
+                    f"{elections[first]}")
+
+    # Run on and check one root, followers at hop 1 and a single sync source
+    await wait_ticks(env, 4 * SYNC_PERIOD)
+    watch.stop()
+    states = [await status(node) for node in env.nodes]
+    for i, state in enumerate(states):
+        dut._log.info("node %d (id %#x): %s", i, ids[i], state)
+        if i == first:
+            assert state.role == Role.ROOT, f"node {i}: {state}"
+        else:
+            assert (state.role, state.root, state.hop) == (Role.FOLLOWER, ids[first], 1), (
+                f"node {i}: {state}")
+            assert state.locked and state.in_sync, f"node {i} not in sync: {state}"
+    roots = {index for index, _, _, new in watch.transitions if new == Role.ROOT}
+    assert roots <= {first}, f"nodes {roots} became root, only node {first} may"
+    syncs = [frame for frame, fields in sync_frames(env, configs) if fields.hop == 0]
+    senders = {frame.tx for frame in syncs}
+    assert senders == {first}, f"hop-0 senders {senders}"
+    others = {i for i in range(len(ids)) if i != first}
+    for frame in syncs:
+        reached = {receiver for receiver, _, _ in frame.deliveries if frame.faults.get(receiver) is None}
+        assert reached == others, f"sync from edge {frame.start_edge} reached only {reached} (collided)"
+    dut._log.info("%d syncs from node %d reached both others; relay collisions %s", len(syncs), first,
+                  env.collisions.dropped)
+    check_one_relay_per_sequence(env, configs)
+    report_coverage(dut)
+    findings.done()
+
+
+# Siblings whose relay draws at BACKOFF_EXP 3 take every pair of different values within 46 draws
+PAIR_IDS = (0x7239, 0xAF1B)
+PAIR_EXP = 3
+
+
+def sequences_to_cover(ids, exp):
+    """Sequences from the first that both siblings must relay for every pair of different draws.
+
+    Sequence s takes relay draw s, and the relay of sequence 1 is dropped at its unlocked fit.
+    """
+    wanted = {(a, b) for a in range(1 << exp) for b in range(a + 1, 1 << exp)}
+    draws = [draw_sequence(node_id, exp, 200) for node_id in ids]
+    seen = set()
+    for seq in range(2, 200):
+        seen.add(tuple(sorted((draws[0][seq], draws[1][seq]))))
+        if wanted <= seen:
+            return seq
+    raise AssertionError("the siblings' draws never cover every pair")
+
+
+def send_to_all(env, sender, receivers, lead=12):
+    """Inject one sync frame at several receivers with one SFD instant; returns fields and last edges."""
+    sender.seq = (sender.seq + 1) & 0xFFFF
+    sfd_fs = max(env.nodes[i].edge_time(env.nodes[i].last_edge() + lead) for i in receivers)
+    fields = SyncFields(root=sender.root_id, seq=sender.seq, hop=0,
+                        time=round(sender.time_at(sfd_fs) * (1 << 16)) & AIR_MASK, corr=0,
+                        src=sender.address)
+    data = air_bytes(sender.psdu(fields))
+    return fields, {i: env.air.inject(env.nodes[i], data, sfd_fs)[2] for i in receivers}
+
+
+@cocotb.test(**TIMEOUT)
+async def test_sibling_draw_pairs(dut):
+    """Sibling relays with different backoff draws never leave in one cycle, for every pair of draws."""
+    count = sequences_to_cover(PAIR_IDS, PAIR_EXP)
+    round_cycles = APPLY_LATENCY + ((1 << PAIR_EXP) - 1) * BACKOFF_UNIT + 300
+    env = await start_env(dut, 181, [47.0, -133.0],
+                          watchdog_cycles=(count + 4) * round_cycles + 20_000)
+    findings = Findings(dut._log)
+    configs = [flood_config(node_id, backoff_exp=PAIR_EXP) for node_id in PAIR_IDS]
+    await configure_all(env, configs)
+    await enable_all(env, configs)
+    await wait_ticks(env, 100)
+    targets = [DirectedNode(env, i, cfg, await local_map(env.nodes[i])) for i, cfg in enumerate(configs)]
+    followers = [TxFollower(target) for target in targets]
+    root = VirtualRoot(env, 0x0005, address=0x0105)
+    dut._log.info("%d sequences give the siblings every pair of draws at BACKOFF_EXP %d",
+                  count, PAIR_EXP)
+
+    # Feed one sync to both siblings per round, after the relays of the one before
+    draws = {}
+    for _ in range(count):
+        fields, lasts = send_to_all(env, root, [0, 1])
+        for target in targets:
+            if target.node.last_edge() < lasts[target.index] + 4:
+                await target.node.wait_edge(lasts[target.index] + 4)
+            local = target.map.local(lasts[target.index])
+            decision = target.model.receive(local + 3, frame_model(fields), last_byte=local)
+            cover_row(decision.row)
+        draws[fields.seq] = tuple(target.pending_backoff() // BACKOFF_UNIT for target in targets)
+        await wait_ticks(env, round_cycles)
+    for follower in followers:
+        follower.stop()
+
+    # Check every release against the model, then the distance of every pair with different draws
+    offsets = {offset for follower in followers for kind, _, offset in follower.offsets}
+    kinds = {kind for follower in followers for kind, _, _ in follower.offsets}
+    dut._log.info("BACKOFF_RELEASE release to first valid %s ticks, kinds %s", sorted(offsets), kinds)
+    findings.expect(kinds == {"relay"} and offsets == {RELEASE_TO_VALID},
+                    f"release to first valid {sorted(offsets)}, kinds {kinds}, expected "
+                    f"{RELEASE_TO_VALID} for relays only")
+    offered = [{decode(frame, template_for(cfg.node_id)).seq: frame for frame in node.radio.frames}
+               for node, cfg in zip(env.nodes, configs)]
+    covered = set()
+    for seq, pair in sorted(draws.items()):
+        if seq not in offered[0] or seq not in offered[1]:
+            assert seq == 1, f"seq {seq}: relays from {[seq in sent for sent in offered]} of the siblings"
+            continue
+        frames = [offered[i][seq] for i in (0, 1)]
+        times = [env.nodes[i].edge_time(frames[i].attempt.first_edge) for i in (0, 1)]
+        gap = Fraction(times[1] - times[0], env.nodes[0].tick_fs)
+        dut._log.info("seq %d: draws %s, node 1 offered %.2f ticks after node 0", seq, pair, float(gap))
+        if pair[0] == pair[1]:
+            continue
+        covered.add(tuple(sorted(pair)))
+        wanted = (pair[1] - pair[0]) * BACKOFF_UNIT
+        assert abs(gap) >= 1, f"seq {seq}: draws {pair} left in one cycle"
+        assert abs(gap - wanted) <= 2, f"seq {seq}: draws {pair} {float(gap):.2f} ticks apart, model {wanted}"
+    missing = {(a, b) for a in range(1 << PAIR_EXP) for b in range(a + 1, 1 << PAIR_EXP)} - covered
+    assert not missing, f"draw pairs never relayed by both siblings: {sorted(missing)}"
+    for target in targets:
+        await target.check_counters(f"node {target.index}")
+    report_coverage(dut)
+    findings.done()
+
+
+def frame_at(target, sender, decision_local, hop, seq):
+    """Drive a sync frame whose decision cycle (last byte + 3) is decision_local; returns fields, last edge."""
+    node = target.node
+    fields = SyncFields(root=sender.root_id, seq=seq, hop=hop, corr=0, src=sender.address)
+    length = len(air_bytes(sender.psdu(fields)))
+    last = target.map.edge(decision_local - 3)
+    sfd_edge = last - length
+    sfd_fs = node.edge_time(sfd_edge) - round(Fraction(RX_LATENCY * node.tick_fs, 64))
+    fields.time = round(sender.time_at(sfd_fs) * (1 << 16)) & AIR_MASK
+    assert node.rx.send_frame(sfd_edge, air_bytes(sender.psdu(fields)), 0) == last
+    return fields, last
+
+
+async def decide_at(target, sender, decision_local, hop, seq):
+    """Send a frame decided at decision_local and feed it to the model."""
+    fields, last = frame_at(target, sender, decision_local, hop, seq)
+    await target.node.wait_edge(last + 4)
+    decision = target.model.receive(decision_local, frame_model(fields), last_byte=decision_local - 3)
+    cover_row(decision.row)
+    target.node.log.info("node %d: seq %d hop %d from %#x decided at local %d (prescaler %d) -> %s",
+                         target.index, seq, hop, fields.src, decision_local,
+                         decision_local % UNIT_TICKS, decision.row.value)
+    return decision
+
+
+@cocotb.test(**TIMEOUT)
+async def test_stale_parent_boundary(dut):
+    """The parent goes stale exactly in the cycle after the 2 x SYNC_PERIOD-th unit boundary."""
+    env, cfg, node, mapping = await directed_setup(dut, 191, ppm=73.0, irq_names=())
+    target = DirectedNode(env, 0, cfg, mapping)
+    parent = VirtualRoot(env, 0x0006, address=0x0160)
+    worse = VirtualRoot(env, 0x0006, address=0x0161)
+    units = cfg.stale_units()
+
+    # Lock on three syncs from the parent
+    for _ in range(3):
+        await target.deliver(parent)
+        await node.cycles(SYNC_PERIOD)
+    await target.check_status("locked on the parent")
+
+    async def round_trip(start_prescaler, offset):
+        """Parent sync decided at a prescaler value, then a worse sender at stale + offset."""
+        now = target.now_local() + 200
+        start = now + (start_prescaler - now) % UNIT_TICKS
+        parent.seq = (parent.seq + 1) & 0xFFFF
+        decision = await decide_at(target, parent, start, 0, parent.seq)
+        assert decision.row == Row.ACCEPT, f"parent sync: model {decision.row}"
+        stale = target.model.expiry(start, units)
+        dut._log.info("timer started at local %d, prescaler %d: stale from local %d (%d cycles)",
+                      start, start % UNIT_TICKS, stale, stale - start)
+        await node.wait_edge(mapping.edge(stale + offset) - 200)
+        before = await counters(node)
+        seq = (parent.seq + 1) & 0xFFFF
+        decision = await decide_at(target, worse, stale + offset, 2, seq)
+        after = await counters(node)
+        accepted = after["sync_accept"] - before["sync_accept"]
+        current = await target.check_status(f"worse sender at stale {offset:+d}")
+        dut._log.info("worse sender at stale %+d: %d accepted, model %s, %s", offset, accepted,
+                      decision.row.value, current)
+        assert accepted == int(decision.accepted), (
+            f"worse sender decided at stale {offset:+d}: {accepted} accepted, model {decision.row.value}")
+        parent.seq = seq
+        return decision.row
+
+    # A timer started on a boundary cycle, with the worse sender one cycle early
+    assert await round_trip(UNIT_TICKS - 1, -1) == Row.OTHER_SENDER
+    await target.check_counters("one cycle before stale")
+
+    # A timer started just after a boundary, with the worse sender in the first stale cycle
+    assert await round_trip(0, 0) == Row.ACCEPT
+    await target.check_counters("first stale cycle")
+    report_coverage(dut)
