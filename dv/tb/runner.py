@@ -104,8 +104,13 @@ def run(runner, toplevel, test_module, testcase, build_dir, seed=1, test_dir=Non
         extra_env=None):
     """Run one cocotb test and return (passed, failed)."""
     build_dir = _build_root(build_dir)
-    test_dir = Path(test_dir) if test_dir and not os.environ.get("CTY_BUILD_ROOT") \
-        else build_dir / f"run_{testcase}"
+    # Keep the run's own folder name under CTY_BUILD_ROOT, so runs of one
+    # testcase with different seeds or settings do not overwrite each other.
+    if not test_dir:
+        test_dir = build_dir / f"run_{testcase}"
+    elif os.environ.get("CTY_BUILD_ROOT"):
+        test_dir = build_dir / Path(test_dir).name
+    test_dir = Path(test_dir)
     test_dir.mkdir(parents=True, exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join(
         [str(ROOT / "dv"), str(ROOT / "dv" / "tb"), str(ROOT / "dv" / "tests"),

@@ -87,6 +87,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | pulse outputs of root and follower | within one tick | 4.8 ns | `make test` (test_single_hop_accuracy) |
 | mutants | every one killed, proved equivalent, or at most two waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor (known issue) | `make mutants` |
 | tests | all pass | 98 passed | `make test` |
+| line and branch points of the block over the whole suite, checkers and testbench excluded | at least 90% each | lines 99.2% (366 of 369), branches 99.5% (374 of 376), 2 exclusions, every cover point bin hit | `make coverage` |
 
 The accuracy runs use an air model that reports the exact SFD phase and
 latencies that match their calibration, so the top-level figures measure
