@@ -10,7 +10,13 @@ Files
 -----
 
 The design is listed in ``rtl/cty_tsu.f`` in compile order, with
-``cty_pkg.sv`` first. The bound assertion checkers are listed in
+``cty_pkg.sv`` first. This list carries the enable-flop model of the
+register-group wrapper cty_gated_reg, and is the one to simulate, lint and
+prove. Synthesis takes ``rtl/cty_tsu_syn.f`` instead, which differs only in
+the synthesis view of that wrapper: an sg13g2_lgcp_1 clock gate in front of
+each register group. Your clock-tree step must build through these gates,
+and your timing must check their enables, which the cell's liberty
+describes. The bound assertion checkers are listed in
 ``rtl/chk/cty_chk.f``. Add them to simulation builds, and leave them out of
 synthesis. Software includes ``include/cty_tsu_regs.h``.
 
@@ -28,7 +34,9 @@ Connecting the radio
 
 Connect the demodulator's SFD strobe, its phase word and its byte strobes
 directly. The phase word must follow the sign convention of the interface
-specification, where a larger value means an earlier SFD.
+specification, where a larger value means an earlier SFD. Two SFD strobes
+must be at least two cycles apart, which every demodulator gives because it
+needs a preamble before each SFD.
 
 On the TX side, the radio must not take any byte at or beyond the time field
 before it has given tx_start, and it must give either tx_start or
@@ -44,6 +52,12 @@ Bring-up
 2. Program NODE_ID, TX_LATENCY, RX_LATENCY and HOP_COMP.
 3. Adjust the flood timing (SYNC_PERIOD, ROOT_TIMEOUT, BACKOFF, HOP_LIMIT)
    to your mesh. Every node of a mesh should use the same values.
+   SYNC_PERIOD and ROOT_TIMEOUT count units of 256 ticks, and SYNC_PERIOD
+   must be at least 1. Choose ROOT_TIMEOUT long enough that every copy of a
+   sync reaches a node within ROOT_TIMEOUT − 1 units of the first copy,
+   counting the relay backoffs and retries of every hop, and keep a node
+   disabled for ROOT_TIMEOUT units after you clear its enable or reset it.
+   These two rules keep one relay per sequence when a node changes root.
 4. Set CTRL.ROOT_ELIGIBLE on nodes that may become root, then set
    CTRL.ENABLE.
 5. Wait for LOCK, then arm the compare channels.
