@@ -161,16 +161,20 @@ def apply(row, copy):
 
 
 def prove(row, copy):
-    """Run the row's eqy proof of equivalence between rtl/ and the mutated copy."""
-    template = ROOT / row["test"].split(":", 1)[1]
-    config = copy / f"{row['id']}.eqy"
+    """Run the row's proof between rtl/ and the mutated copy: eqy, or an sby miter from reset."""
+    tool, _, name = row["test"].partition(":")
+    template = ROOT / name
+    config = copy / f"{row['id']}.{tool}"
     config.write_text(template.read_text().format(gold=ROOT, gate=copy))
+    print(f"{row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}', {tool} proof",
+          flush=True)
     try:
-        proof = subprocess.run(["eqy", "-f", config.name], cwd=copy, capture_output=True,
+        proof = subprocess.run([tool, "-f", config.name], cwd=copy, capture_output=True,
                                text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return row["id"], "proof timeout"
-    proved = proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout
+    done = "Successfully proved designs equivalent" if tool == "eqy" else "DONE (PASS, rc=0)"
+    proved = proof.returncode == 0 and done in proof.stdout
     return row["id"], "proved equivalent" if proved else "proof failed"
 
 
@@ -179,7 +183,7 @@ def run_one(row):
     problem = apply(row, copy)
     if problem:
         return row["id"], problem
-    if row["test"].startswith("eqy:"):
+    if row["test"].startswith(("eqy:", "sby:")):
         return prove(row, copy)
     files = [str(copy / f) for f in (copy / "rtl/cty_tsu.f").read_text().split()]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
@@ -297,6 +301,8 @@ def run():
         return 1
     jobs = int(os.environ.get("MUTANT_TEST_JOBS", "1"))
     workers = max(1, (os.cpu_count() or 2) // max(1, jobs))
+    # Cap the rows in flight on a shared machine
+    workers = min(workers, int(os.environ.get("MUTANT_WORKERS", workers)))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(run_one, rows))
     bad = 0
