@@ -398,6 +398,71 @@ Cover points
 
 Each bench prints its coverage at the end of the run.
 
+Mutants
+-------
+
+``make mutants`` checks that the tests find deliberate faults.
+``dv/mutants/mutants.csv`` holds 30 one-line faults in the RTL, half of them
+in control logic. Each row gives the line, its old and new text, and the
+test that must catch the fault. Every fault is applied to a copy of ``rtl/``
+under ``build/mutants`` and run against its own test, so the product RTL is
+never changed. A fault is killed when its test fails, and a stop by the
+testbench's cycle watchdog counts as a failure. A build error or the
+wall-clock limit of 900 s is not a kill.
+
+The table is committed before it is run. A row leaves it only when the
+mutated line no longer builds or no longer exists, and later draws only add
+rows. After an RTL change, ``mutants.py relocate`` finds each row's line
+again by its text. You can run single rows with
+``python3 dv/mutants/mutants.py run M31 M32``. ``MUTANT_TEST_JOBS`` sets the
+pytest workers of one row and ``MUTANT_WORKERS`` caps the rows run at once.
+
+A fault that no test catches gets a new directed test or a proof that it
+cannot change a port. The test column then names the proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - prefix
+     - used for
+     - method
+   * - ``eqy:``
+     - combinational logic
+     - eqy with the SAT strategy on the smallest unit that contains the line
+   * - ``sby:``
+     - reset values and other state
+     - ``miter -equiv`` of the flattened original and mutated unit, started
+       in reset, proved for every depth with abc pdr
+
+Note that eqy must not be used for a reset value. It passed a fault that
+sets the reset value of ``verdict_q`` in cty_rxparse to one, which the
+unit's ports do show, so its result says nothing about reset values. An
+undecided proof counts as a survivor. At most two rows can be waived in
+``dv/mutants/waived.txt``, each with its reason.
+
+The last ``make mutants`` run printed the outcome below. It was run with
+``MUTANT_WORKERS=4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+   * - killed
+     - 25
+   * - proved equivalent
+     - 3: M12 (eqy on cty_regress_alu), M35 (sby on cty_rxparse) and M34
+       (sby on cty_stamp)
+   * - waived
+     - 2: M06 and M20, both reset values in cty_rxparse
+   * - survivors
+     - none
+
+M34 sets the reset value of the stamp unit's found flag to one, which the
+unit's port does show in the first cycle after reset. Its proof therefore
+masks the flag with the sync valid flag, because cty_flood reads it only
+under ``sync_in``, which requires valid.
+
 Model checking
 --------------
 

@@ -84,7 +84,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | single hop, mean signed error | under 3 ns in magnitude | 0.008 ns | `make test` (test_single_hop_accuracy) |
 | four-hop chain, error at hop four | under 60 ns | 0.49 ns | `make test` (test_four_hop_chain) |
 | pulse outputs of root and follower | within one tick | 4.8 ns | `make test` (test_single_hop_accuracy) |
-| mutants | every one killed, proved equivalent, or at most two waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor (known issue) | `make mutants` |
+| mutants | every one killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor | `make mutants` |
 | tests | all pass | 98 passed | `make test` |
 
 The accuracy runs use an air model that reports the exact SFD phase and
@@ -101,7 +101,6 @@ add up to more than the whole block.
 | The block has 25,447 cells against the limit of under 20,000 (`make synth`). | Two attempts were made: mapping for area with flat synthesis (31,676 to 27,124 cells), then an area pass over every unit (to 25,447). The regression unit, the timebase and the registers are each well above their planned share, and the write-enable multiplexers of about 3,600 flops cost two cells each on a library without enable flops. |
 | `make pnr` has not been run. | Layout runs outside CI and was not started, so routing, DRC, hold and slack with wires are not known. |
 | Line and branch coverage and SymbiYosys proofs have no make target yet. | Only functional cover points and the Murphi models exist. |
-| Mutant M08 survives. | It changes the reset value of a TX flag that every request clears before it is read, so it cannot change a port. An eqy proof of this was not reached, because the flag's register partition differs at reset. |
 | Nodes whose IDs agree in the low bits get the same election stagger. | The LFSR is seeded with the node ID, and the first draws expose its low bits. Two such nodes elect together and the lower-ID rule then settles them, so a cold start can take one more ROOT_TIMEOUT. |
 | At most one relay per sequence relies on the ROOT_TIMEOUT rule of the interface specification. | A node that times out while older copies of a sequence are still on the air could relay it twice. The relay memory covers the common case. |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
