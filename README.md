@@ -29,21 +29,29 @@ time without ever stepping it backward once locked.
 - RX parsing at one byte per cycle with CRC-16, a host-written header
   template and sync field extraction
 - Flooding with root election, lowest-ID root, newest-sequence acceptance,
-  parent choice by hop count, one relay per sequence after an LFSR backoff
-  that starts at the node's own fit, hop limit and CCA retries
+  parent choice by hop count, hop limit and CCA retries; one relay per
+  sequence after an LFSR backoff that starts at the node's own fit, with a
+  relay memory that refuses any sequence of the same root that is not newer
+- Election stagger drawn from an LFSR warmed for 34 steps after enable, so
+  nodes numbered in sequence draw different staggers
+- Sync period and root timeout counted in units of 256 ticks (3.2 us) on
+  24-bit fields
 - TX frame build with the node's own network time inserted at its own TX
   SFD and the FCS computed on the fly
 - Eight-point least squares on one shared multiplier and a serial divider,
-  with age-out and outlier rejection, applied 4,003 cycles after the frame
-- Two compare channels firing at the nearest edge, a pulse output, APB3
-  registers and one interrupt line
+  with age-out, outlier rejection and a table flush on an offset jump,
+  applied 4,003 cycles after the frame
+- Two compare channels firing at the nearest edge, a pulse output, a packed
+  APB3 register map of 40 words and one interrupt line with 16 event bits
+- Register groups behind one wrapper whose synthesis view is the library
+  clock gate, so the block needs no enable multiplexers
 
 ## Documents
 
 | document | contents |
 |---|---|
 | doc/interface.rst | ports, time conventions, radio protocol, frames, registers, interrupts, requests that meet |
-| doc/design.rst | units, transfers between them, fixed latencies |
+| doc/design.rst | units, transfers, fixed latencies, register groups, unit datapaths and area |
 | doc/integration.rst | clock, reset, bring-up, calibration, phase alarm |
 | doc/design_review.rst | review and model-checking findings and the tests that cover them |
 | doc/test_plan.rst | tests, assertions and cover points |
@@ -51,62 +59,74 @@ time without ever stepping it backward once locked.
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys with read_slang, eqy, and Python 3.
-`.ci/run` installs the Python packages (cocotb 2.1.0, cocotb-coverage 2.0,
-cocotbext-apb 1.1.0, pytest, pytest-xdist, NumPy). `make model` needs the
-Debian package rumur, and `make synth` and `make pnr` need the OpenROAD
-flow with the IHP SG13G2 PDK (`FLOW_HOME`, `PDK_ROOT`).
+You need Verilator 5.052, slang, Yosys with read_slang, eqy, SymbiYosys,
+Icarus Verilog and Python 3. `.ci/run` installs the Python packages (cocotb
+2.1.0, cocotb-coverage 2.0, cocotbext-apb 1.1.0, pytest, pytest-xdist,
+NumPy). `make gates` needs the IHP SG13G2 cell models under `PDK_ROOT`
+(default /opt/pdk). `make model` needs the Debian package rumur, and
+`make synth` and `make pnr` need the OpenROAD flow with the IHP SG13G2 PDK
+(`FLOW_HOME`, `PDK_ROOT`). Simulation, lint and proofs read
+`rtl/cty_tsu.f`, and synthesis reads `rtl/cty_tsu_syn.f`, which takes the
+clock-gate view of the register-group wrapper.
 
 The test command is `make ci`, which runs `.ci/run`.
 
 | command | what it does |
 |---|---|
-| `make ci` | installs the Python packages, runs lint, elab, test and mutants, and prints `N passed, N failed` |
+| `make ci` | installs the Python packages, runs lint, elab, gates, test, mutants, formal and coverage, and prints `N passed, N failed` |
 | `make lint` | Verilator -Wall and slang on the design and on the design with its checkers |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
+| `make gates` | the two views of the register-group wrapper side by side in Icarus with the library cell model, three seeds |
 | `make test` | cocotb unit and top-level tests on Verilator with every checker on |
-| `make coverage` | the whole suite with Verilator line and branch coverage in build/coverage, figures per unit and for the block, and the cover points; fails under 90% of lines or branches or on a missed bin |
-| `make mutants` | runs the mutant table against copies of the RTL |
-| `make model` | Murphi models of the flood protocol and the fit pipeline |
+| `make mutants` | runs the mutant table against copies of the RTL, and its eqy and sby proofs |
 | `make formal` | SymbiYosys proofs of the register, regression, stamp, timebase and flood properties, one line per proof, nonzero exit on any proof that does not pass |
-| `make synth` | synthesis of cty_regress, cty_timebase, the other units and the whole block |
+| `make coverage` | the whole suite with Verilator line and branch coverage in build/coverage, figures per unit and for the block, and the cover points; fails under 90% of lines or branches or on a missed bin |
+| `make model` | Murphi models of the flood protocol and the fit pipeline |
+| `make synth` | synthesis of every unit alone and of the whole block, with cells, flops, clock gates, buffers and slow-corner slack |
 | `make pnr` | layout of the whole block through the stock flow |
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cells, whole block | under 20,000 | 25,447 (3,607 flops) | `make synth` |
-| cells per unit | | regress 9,135, timebase 5,604, regs 5,215, flood 2,872, stamp 2,544, rxparse 1,172, txins 1,048 | `make synth` |
-| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +1.27 ns | `make synth` |
+| cells, whole block | under 20,000 | 17,251 (3,428 flops, 74 clock gates, 1,380 buffers) | `make synth` |
+| cells per unit, each alone | | regress 5,411, timebase 5,260, regs 2,297, flood 2,188, stamp 1,920, txins 828, rxparse 757 | `make synth` |
+| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +2.93 ns | `make synth` |
 | rate against numpy.polyfit, 8 points 10 s apart, ±40 ppm, 20 ns noise, 40 seeds | within 0.01 ppm | 0.000002 ppm | `make test` (test_numerics) |
-| offset predicted 10 s ahead, same points | within 2 ns | 0.083 ns | `make test` (test_numerics) |
-| point to fit, worst case (8 points and a refit) | under 4,000 cycles | about 2,600 cycles | `make test` (regression unit tests) |
-| single hop, mean absolute error over 64 instants | under 15 ns | 0.008 ns | `make test` (test_single_hop_accuracy) |
-| single hop, mean signed error | under 3 ns in magnitude | 0.008 ns | `make test` (test_single_hop_accuracy) |
-| four-hop chain, error at hop four | under 60 ns | 0.49 ns | `make test` (test_four_hop_chain) |
-| pulse outputs of root and follower | within one tick | 4.8 ns | `make test` (test_single_hop_accuracy) |
-| mutants | every one killed, proved equivalent, or at most two waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor (known issue) | `make mutants` |
-| tests | all pass | 98 passed | `make test` |
-| line and branch points of the block over the whole suite, checkers and testbench excluded | at least 90% each | lines 99.2% (366 of 369), branches 99.5% (374 of 376), 2 exclusions, every cover point bin hit | `make coverage` |
+| offset predicted 10 s ahead, same points | within 2 ns | 0.080 ns | `make test` (test_numerics) |
+| point to fit, worst case (8 points and a refit) | under 4,000 cycles | 1,990 cycles | `make test` (regression unit tests) |
+| single hop, mean absolute error over 64 instants, exact SFD phase | under 15 ns | 0.009 ns | `make test` (test_single_hop_accuracy) |
+| single hop, mean absolute error, 20 ns RMS SFD noise | under 15 ns | 4.09 ns | `make test` (test_network_noisy) |
+| single hop, mean signed error, exact and noisy | under 3 ns in magnitude | 0.002 ns, −0.38 ns | `make test` |
+| four-hop chain, error at hop four, exact and noisy | under 60 ns | 1.79 ns, 7.0 ns (13.2 ns largest) | `make test` (test_four_hop_chain) |
+| pulse outputs of root and follower, exact and noisy | within one tick (12.5 ns) | 0.43 ns, 12.9 ns (known issue) | `make test` (test_single_hop_accuracy) |
+| line and branch coverage of the RTL | at least 90% each | 99.2% of lines, 99.5% of branches, every cover point hit | `make coverage` |
+| formal proofs | every proof passes | 5 of 5, unbounded (k-induction or PDR) | `make formal` |
+| mutants | every one killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor | `make mutants` |
+| register-group views | equal | equal over three seeds of 20,000 cycles | `make gates` |
 
-The accuracy runs use an air model that reports the exact SFD phase and
-latencies that match their calibration, so the top-level figures measure
-the arithmetic of stamping, fitting and steering, not radio noise. The
-20 ns stamp noise of the requirements is applied in the regression unit
-tests. The per-unit cell counts come from synthesizing each unit alone and
-add up to more than the whole block.
+The exact runs use an air model that reports the SFD phase exactly, so
+they measure the arithmetic of stamping, fitting and steering. The noisy
+runs move every received SFD by Gaussian noise of 20 ns RMS, quantized to
+the receiver's clock edge and phase word, on a fixed seed. The accuracy
+figures come from one run of each test. The per-unit cell counts come from
+synthesizing each unit alone and add up to more than the whole block.
+`make model` last passed with three nodes, 3-bit sequences and two syncs
+per run (717,462 states for the message model and 1,162,866 with late
+copies). `make pnr` was started on this RTL and had not finished when this
+was written, so no layout figure is given.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| The block has 25,447 cells against the limit of under 20,000 (`make synth`). | Two attempts were made: mapping for area with flat synthesis (31,676 to 27,124 cells), then an area pass over every unit (to 25,447). The regression unit, the timebase and the registers are each well above their planned share, and the write-enable multiplexers of about 3,600 flops cost two cells each on a library without enable flops. |
-| `make pnr` has not been run. | Layout runs outside CI and was not started, so routing, DRC, hold and slack with wires are not known. |
-| Mutant M08 survives. | It changes the reset value of a TX flag that every request clears before it is read, so it cannot change a port. An eqy proof of this was not reached, because the flag's register partition differs at reset. |
-| Nodes whose IDs agree in the low bits get the same election stagger. | The LFSR is seeded with the node ID, and the first draws expose its low bits. Two such nodes elect together and the lower-ID rule then settles them, so a cold start can take one more ROOT_TIMEOUT. |
-| At most one relay per sequence relies on the ROOT_TIMEOUT rule of the interface specification. | A node that times out while older copies of a sequence are still on the air could relay it twice. The relay memory covers the common case. |
+| A root that restarts from reset stops the relays of its followers until its sequence passes the one they remember, up to 32,769 sync periods (about 9.1 hours at 1 s). | The relay memory refuses every sequence of the remembered root that is not newer, so that a late copy is never relayed twice, and a restarted root's sequence 1 cannot be told apart from a late copy. A second root-eligible node takes over and ends the stall, so the effect is limited to meshes with one eligible root. |
+| A CMP_CTRL write sets both arm bits, so a read-modify-write for one channel re-arms the other if it fired as a one-shot in between. | The register keeps one word for both channels. The integration guide describes the hazard. |
+| The one-tick pulse agreement is missed in the noisy single-hop run (12.9 ns against 12.5 ns). | With 20 ns RMS SFD noise the two nodes' network times differ by up to about 17.5 ns at an instant, while the mean errors meet their targets. The test stays in as a known issue. |
+| `make pnr`, and the gate-level tests of the synthesized netlist, have no result yet. | Layout runs outside CI. The gate-level tests in Icarus have no make target yet, so the clock gates are checked only by `make gates` on the wrapper alone. |
+| cty_timebase is 960 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
+| Some reachable RTL branches are not covered. | The NODE_ID 0 seed of the LFSR, a range drop of the last table slot, a fit in which every point fails a range check, and an RX SFD meeting a TX start in one cycle (`make coverage` lists them). |
+| The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
-| The Murphi message model is checked with one frame in flight per receiver. | With two frames and four syncs it does not finish in five minutes. |
-| No test clears enable while a frame is offered and before the radio takes its first byte. | The TX tests clear enable before tx_start, at the time field and mid-payload, but always after the first byte was taken. |
-| `make model` is outside CI. | The Murphi models take about 90 s and need rumur; the last run passed. |
+| The Murphi message model is checked at two syncs per run with one frame in flight per receiver. | With three syncs it passed 16 million states in four minutes without finishing. |
+| `make model` is outside CI. | The Murphi models take about 2.5 minutes and need rumur. |
