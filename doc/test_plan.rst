@@ -275,7 +275,8 @@ Requests that meet, interrupts and resets
      - a point during a fit, and a new fit in the apply cycle of the
        pending one
    * - test_abort_meets_start, test_sfd_meets_byte
-     - cca_abort with tx_start, an SFD with a byte
+     - cca_abort with tx_start, an SFD with the last byte of a frame and with
+       the first PSDU byte two cycles after the previous SFD
    * - test_step_meets_arm
      - a step and an arm write in one cycle
    * - test_every_interrupt

@@ -533,16 +533,17 @@ async def test_sfd_meets_byte(dut):
     assert entries == [stamp(start, 3), stamp(last, 60)] and errors == 0, (
         f"stamps {[hex(s) for s in entries]}, FCS_ERROR {errors}")
 
-    # Put the next SFD on the PHR of a frame
+    # Put the next SFD on the first PSDU byte of a frame, two cycles after its SFD
     start = node.last_edge() + 8
     node.rx.schedule(start, sfd=True, phase=11)
     node.rx.schedule(start + 1, data=first[0], phr=True)
-    end = node.rx.send_frame(start + 1, second, 22)
+    node.rx.schedule(start + 2, data=first[1])
+    end = node.rx.send_frame(start + 2, second, 22)
     await node.wait_edge(end + 8)
     entries = [value for _, value in await drain_queue(node)]
     errors = await node.read_field("FCS_ERROR")
-    dut._log.info("SFD on a PHR: %d stamps, FCS_ERROR %d", len(entries), errors)
-    assert entries == [stamp(start + 1, 22)] and errors == 1, (
+    dut._log.info("SFD on the first PSDU byte: %d stamps, FCS_ERROR %d", len(entries), errors)
+    assert entries == [stamp(start + 2, 22)] and errors == 1, (
         f"stamps {[hex(s) for s in entries]}, FCS_ERROR {errors}")
 
     # Drive a PHR-flagged byte with an SFD and no frame before it
