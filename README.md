@@ -113,8 +113,8 @@ figures come from one run of each test. The per-unit cell counts come from
 synthesizing each unit alone and add up to more than the whole block.
 `make model` last passed with three nodes, 3-bit sequences and two syncs
 per run (717,462 states for the message model and 1,162,866 with late
-copies). `make pnr` was started on this RTL and had not finished when this
-was written, so no layout figure is given.
+copies). No layout figure is given, because `make pnr` has not completed
+on this RTL (see the known issues).
 
 ## Known issues
 
@@ -123,7 +123,7 @@ was written, so no layout figure is given.
 | A root that restarts from reset stops the relays of its followers until its sequence passes the one they remember, up to 32,769 sync periods (about 9.1 hours at 1 s). | The relay memory refuses every sequence of the remembered root that is not newer, so that a late copy is never relayed twice, and a restarted root's sequence 1 cannot be told apart from a late copy. A second root-eligible node takes over and ends the stall, so the effect is limited to meshes with one eligible root. |
 | A CMP_CTRL write sets both arm bits, so a read-modify-write for one channel re-arms the other if it fired as a one-shot in between. | The register keeps one word for both channels. The integration guide describes the hazard. |
 | The one-tick pulse agreement is missed in the noisy single-hop run (12.9 ns against 12.5 ns). | With 20 ns RMS SFD noise the two nodes' network times differ by up to about 17.5 ns at an instant, while the mean errors meet their targets. The test stays in as a known issue. |
-| `make pnr`, and the gate-level tests of the synthesized netlist, have no result yet. | Layout runs outside CI. The gate-level tests in Icarus have no make target yet, so the clock gates are checked only by `make gates` on the wrapper alone. |
+| `make pnr` has not completed on this RTL, and the gate-level tests of the synthesized netlist have no make target yet. | One layout run was stopped in detailed routing to free the machine. After global route it had 46% utilization, a worst setup slack of −0.55 ns at the slow corner on a path of the regression sequencer's state, 19 failing endpoints and 1.04 ns of clock skew through the clock gates, so routing, DRC and hold are not known. The clock gates are checked only by `make gates` on the wrapper alone. |
 | cty_timebase is 960 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
 | Some reachable RTL branches are not covered. | The NODE_ID 0 seed of the LFSR, a range drop of the last table slot, a fit in which every point fails a range check, and an RX SFD meeting a TX start in one cycle (`make coverage` lists them). |
 | The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
