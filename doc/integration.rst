@@ -60,10 +60,11 @@ Bring-up
    These two rules keep one relay per sequence when a node changes root.
 4. Set CTRL.ROOT_ELIGIBLE on nodes that may become root, then set
    CTRL.ENABLE.
-5. Wait for LOCK, then arm the compare channels. A CMP_CTRL write sets
-   both ARM bits, so a write meant for one channel also sets the other. If
-   the other channel is a one-shot that fired after you read CMP_CTRL,
-   writing its bit back as read arms it again and it fires once more.
+5. Wait for LOCK, then arm the compare channels. To arm or disarm one
+   channel, write CMP_CTRL with its SELECT bit set and the other SELECT bit
+   clear, because a write with no SELECT bit sets both ARM bits, and
+   writing back a one-shot's ARM bit as read after it fired would arm it
+   again.
 
 Calibration
 -----------

@@ -451,13 +451,17 @@ two ticks in one cycle, the test never misses C.
 * A fire of channel 0 drives ``tsu_pin_pulse`` high from the edge of the
   fire for PULSE_WIDTH cycles. A fire while the pulse is high restarts it. A
   width of zero gives no pulse.
+* A CMP_CTRL write with SELECT0 and SELECT1 both clear sets both armed
+  bits to the written ARM bits. A write with either SELECT bit set changes
+  only the selected channels, so one channel can be armed or disarmed
+  without a read-modify-write that would arm the other again.
 * A one-shot channel that is armed again by a CMP_CTRL write in its fire
   cycle fires again in the next cycle, because its value has already been
   reached.
 * A write of CMPn_LO or CMPn_HI in the cycle in which channel n fires is
   applied after the reload, so the written word replaces that word of the
-  reloaded value. A write of CMP_CTRL in a fire cycle sets the armed bit to
-  the written value.
+  reloaded value. A CMP_CTRL write that changes the armed bit of channel n
+  in its fire cycle sets it to the written value.
 * A step disarms both channels, so re-arm them after TIME_STEP.
 
 Flood protocol
@@ -627,12 +631,23 @@ sequence in these cases, you must ensure both of the following:
 
 A timeout to unsynced comes more than ROOT_TIMEOUT − 1 units after the
 node's last accepted sync, because the timer counts whole unit boundaries,
-so the first condition covers it. Note that a root
-that restarts from reset begins again at sequence 1. A node that
-relayed a newer sequence of that root still follows it and takes its
-points, but relays none of its syncs until their sequence is newer than the
-remembered one (at most 32,769 sync periods) or until it commits a relay of
-another root.
+so the first condition covers it.
+
+A root that restarts from reset begins again at sequence 1, and its new
+sequences are refused by the memory of every node that relayed a newer one.
+A node tells such a restart from late copies by the count of refusals: the
+memory counts the accepted syncs of the remembered root that it refuses, and
+at the fourth one in a row it is cleared, so the next sync of that root is
+relayed. An accepted sync whose relay the memory allows, a committed relay
+and a reset start the count again, and epochs do not touch it. A sync can
+only be accepted and refused in this way after the node has adopted the
+root again (after a timeout, enable cleared or another root), because
+within one adoption every accepted sequence is newer than the last relayed
+one. The node therefore relays again from the fifth sync of the restarted
+root on, that is after at most five sync periods, and a late copy is
+relayed a second time only if four late copies of older, increasing
+sequences of one root reach it in a row after it adopted that root again,
+which the first condition above rules out.
 
 A CCA abort retries the same frame after a new backoff. The retry is
 decided, and its backoff drawn and counted, from the cycle after the one in
@@ -1223,6 +1238,18 @@ reads zero).
      - RW
      - 0
      - channel 1 armed, cleared by a one-shot fire or a step
+   * - CMP_CTRL
+     - 2
+     - SELECT0
+     - WO
+     - 0
+     - with SELECT1, the channels that a write changes (none set: both)
+   * - CMP_CTRL
+     - 3
+     - SELECT1
+     - WO
+     - 0
+     - see SELECT0
    * - PULSE_WIDTH
      - 15:0
      - PULSE_WIDTH
