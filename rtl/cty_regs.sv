@@ -256,6 +256,7 @@ module cty_regs
   slew_word_t                                          slew_wdata;
   tmpl_cfg_word_t                                      tmpl_cfg_wdata;
   // verilator lint_on UNUSEDSIGNAL
+  logic           [       NUM_CMP-1:0]                 cmp_select;
 
   ctrl_t                                               ctrl_q;
   logic           [    APB_DATA_W-1:0]                 preset_lo_q;
@@ -345,7 +346,7 @@ module cty_regs
         WORD_CMP1_LO:      regs_timebase_cmd.cmp_lo_write[1] = 1'b1;
         WORD_CMP1_HI:      regs_timebase_cmd.cmp_hi_write[1] = 1'b1;
         WORD_CMP1_PERIOD:  regs_timebase_cmd.cmp_period_write[1] = 1'b1;
-        WORD_CMP_CTRL:     regs_timebase_cmd.arm_write = '1;
+        WORD_CMP_CTRL:     regs_timebase_cmd.arm_write = cmp_select;
         WORD_PULSE_WIDTH:  pulse_width_write = 1'b1;
         default:           ;
       endcase
@@ -361,6 +362,9 @@ module cty_regs
   assign limits_wdata   = limits_word_t'(pwdata);
   assign slew_wdata     = slew_word_t'(pwdata);
   assign tmpl_cfg_wdata = tmpl_cfg_word_t'(pwdata);
+
+  // Change the selected compare channels, or both when none is selected
+  assign cmp_select     = (|pwdata[2*NUM_CMP-1:NUM_CMP]) ? pwdata[2*NUM_CMP-1:NUM_CMP] : '1;
 
   // Control and node ID
   cty_gated_reg #(
