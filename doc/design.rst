@@ -586,7 +586,8 @@ in plain always_ff.
        hop (24), epoch (8), point id (8), last hop and correction (40),
        timer (24), backoff slots (15), LFSR (16), last committed relay (32)
      - role, enable, prescaler, start-up counter, backoff tick counter,
-       point register (loaded every cycle), send slot state, events
+       point register (loaded every cycle), send slot state, relay memory
+       flag and its refusal count (2), events
    * - cty_rxparse
      - CRC (16), payload shift register (136), source address (16)
      - state, byte count, header index, tag, length and match flags,

@@ -254,12 +254,13 @@ reworked block.
        takes 32,769 sync periods (9.1 hours at 1 s), and B has no sync for
        that time.
      - high
-     - None in this change. The relay memory must refuse every sequence of
-       the remembered root that is not newer, so that a late copy is never
-       relayed twice, and a restarted root cannot be told apart from a
-       late copy. The interface specification states the effect, and the
-       README lists it as a known issue.
-     - not covered
+     - The memory counts the syncs it refuses, and the fourth refusal in
+       a row clears it, so A relays again from the fifth sync of R that it
+       takes. A late copy is relayed twice only after four late copies of
+       one root in a row, which the lateness bound already excludes.
+     - flood checker a_relay_memory and c_memory_cleared; make formal
+       (cty_flood, memory against its rule); model/flood_msgs.m with late
+       copies
    * - S2
      - AGE_LIMIT 0x3_0000 with points 20 s apart puts the oldest dx
        outside its 27 bits. It wraps, and the rate comes out as −10.4 ppm

@@ -606,22 +606,30 @@ accepted sequence replaces a pending relay. If the older relay is already
 committed, it completes or aborts without retry, and the new one is
 requested after it ends.
 
-An accepted sequence that gets no relay because of the hop limit still
-cancels the pending relay of the older sequence. A relay whose fit applies
-while the node is not in sync (a one-point step, or a phase alarm) is
-dropped, because no later event would release it.
+An accepted sequence that gets no relay, because of the hop limit or
+because the relay memory refuses it, still cancels the pending relay of the
+older sequence. A relay whose fit applies while the node is not in sync (a
+one-point step, or a phase alarm) is dropped, because no later event would
+release it.
 
-The node remembers the root and sequence of the last relay it committed.
-Only a reset clears this memory, and epochs, role changes and enable do not
-touch it. A sync of the remembered root schedules no relay unless its
-sequence is newer than the remembered one in the serial sense above. Within
-one root a node therefore never relays a sequence twice, however late a
-copy of it arrives, provided that the root's sequence has advanced by less
-than 32,768 since the node relayed it, because serial comparison only
-orders sequences within half of the sequence space. A copy can only be relayed again if the node has since
+The node remembers the root and sequence of the last relay it committed,
+from the cycle in which the relay is committed. A retry writes the same
+values again, and a root sync is never remembered. The memory refuses an
+accepted or adopted sync of the remembered root whose sequence is not newer
+than the remembered one in the serial sense above, and a refused sync
+schedules no relay. The test is made in the classification cycle against
+the memory of that cycle, and it does not depend on the hop limit. A reset
+clears the memory, and so does the fourth refusal in a row (see below).
+Epochs, role changes and enable do not touch it. Within one root a node
+therefore never relays a sequence twice, however late a copy of it arrives,
+provided that the root's sequence has advanced by less than 32,768 since
+the node relayed it, because serial comparison only orders sequences within
+half of the sequence space, and provided that refusals have not cleared the
+memory since. A copy can only be relayed again if the node has since
 committed a relay of another root and become unsynced (by a timeout or by
-clearing enable), or if it has been reset. To keep at most one relay per
-sequence in these cases, you must ensure both of the following:
+clearing enable), if refusals have cleared its memory, or if it has been
+reset. To keep at most one relay per sequence in these cases, you must
+ensure both of the following:
 
 * every copy of a sync frame that reaches a node ends within ROOT_TIMEOUT
   − 1 units after the end of the first copy of the same root and sequence
@@ -635,19 +643,29 @@ so the first condition covers it.
 
 A root that restarts from reset begins again at sequence 1, and its new
 sequences are refused by the memory of every node that relayed a newer one.
-A node tells such a restart from late copies by the count of refusals: the
-memory counts the accepted syncs of the remembered root that it refuses, and
-at the fourth one in a row it is cleared, so the next sync of that root is
-relayed. An accepted sync whose relay the memory allows, a committed relay
-and a reset start the count again, and epochs do not touch it. A sync can
-only be accepted and refused in this way after the node has adopted the
-root again (after a timeout, enable cleared or another root), because
-within one adoption every accepted sequence is newer than the last relayed
-one. The node therefore relays again from the fifth sync of the restarted
-root on, that is after at most five sync periods, and a late copy is
-relayed a second time only if four late copies of older, increasing
-sequences of one root reach it in a row after it adopted that root again,
-which the first condition above rules out.
+A node tells such a restart from late copies by the number of refusals in a
+row. It counts the syncs that the memory refuses, and the fourth refusal in
+a row clears the memory, so the next sync of that root that the node
+accepts or adopts is not refused. The fourth refused sync itself gets no
+relay. An accepted or adopted sync that the memory does not refuse, a
+committed relay and a reset start the count again. Epochs, role changes and
+enable do not touch the count, and neither does a sync that is ignored,
+dropped or only changes the parent. A sync classified in the cycle before a
+relay is committed is tested against the memory before that relay, and the
+commit starts the count again, so a refusal in that cycle neither counts
+nor clears the memory.
+
+Within one adoption of a root every accepted sequence is newer than the one
+before. A sync of the remembered root is therefore refused only in a later
+adoption of that root than the one in which the node committed the
+remembered relay (after a timeout, with enable cleared, or through another
+root), or when the root's sequence has advanced by 32,768 or more since
+that relay. A node that adopts a restarted root relays again at the latest
+from the fifth sync of that root that it accepts or adopts, that is within
+five sync periods when none is lost. A late copy is relayed a second time
+only if four late copies of older, increasing sequences of one root reach
+the node in a row after it adopted that root again, which the first
+condition above rules out.
 
 A CCA abort retries the same frame after a new backoff. The retry is
 decided, and its backoff drawn and counted, from the cycle after the one in
@@ -1432,6 +1450,10 @@ Requests that meet
      - the pending relay is replaced
    * - newer sequence and a committed relay
      - the committed frame ends normally, the new relay follows
+   * - sync refused by the relay memory in the cycle before a relay is
+       committed
+     - the sync is tested against the memory before that relay, the memory
+       takes the relay, and the refusal is not counted
    * - enable cleared and a request taken by the TX builder
      - the frame is committed and ends by completion or cca_abort, with no
        retry

@@ -415,7 +415,8 @@ handshakes (payload stable while stalled, nothing valid in reset), the
 stamp queue (at most two pending RX and one pending TX entry, no pending
 entry lost), network time monotonic while locked, no stale-root point in
 the regression table, at most one committed relay per root and sequence,
-the fit arriving at least 200 cycles before its apply instant, and the APB
+the relay memory against its own model in the checker (cleared by the
+fourth refusal in a row, with cover point c_memory_cleared), the fit arriving at least 200 cycles before its apply instant, and the APB
 protocol.
 
 Formal
@@ -477,9 +478,11 @@ every simulation.
      - 2 s
    * - cty_flood
      - a relay of a root and sequence is committed at most once, apart from
-       retries of that frame after a CCA abort; a point follows a taken
-       sync in the next cycle and carries the epoch of that sync and the
-       current epoch
+       retries of that frame after a CCA abort; the relay memory and its
+       refusal count equal a model of the rule of the interface
+       specification, so the memory is cleared exactly at the fourth
+       refusal in a row; a point follows a taken sync in the next cycle and
+       carries the epoch of that sync and the current epoch
      - smtbmc yices
      - unbounded (k-induction, 4 steps)
      - 3 s
@@ -493,8 +496,8 @@ one_outcome_a, outcome_pending_a, outcome_bound_a and fit_margin_a; in
 cty_stamp_chk, a_verdict_found, a_pending_kept, a_fcs_fail_frees,
 a_ready_kept, a_ready_written, a_head_oldest, a_rx_allocated and
 a_tx_allocated; in cty_timebase_chk, a_no_step_locked, a_nt_forward and
-a_lock_kept; and in cty_flood_chk, a_one_relay_commit, a_relay_seq_newer,
-a_point_epoch and a_point_take_epoch.
+a_lock_kept; and in cty_flood_chk, a_one_relay_commit, a_relay_memory,
+a_relay_seq_newer, a_point_epoch and a_point_take_epoch.
 
 The harnesses assume only what the interface specification guarantees at
 the unit's inputs, with these exceptions and reductions:
@@ -721,7 +724,14 @@ node, strictly newer accepted sequences, a total acceptance table, deadlock
 freedom and that the network drains. ``make model`` runs it a second time
 with copies of the remembered root allowed to arrive however late while
 that root is remembered, and with one timeout, which checks the claim that
-the relay memory alone protects one root. The pipeline model
+the relay memory alone protects one root. The model clears the memory at
+the second refusal in a row instead of the fourth, because two syncs in a
+run give at most two refusals in a row. Its cover point "memory cleared by
+refusals" must be hit in the run with late copies. A root that restarts
+from reset does not fit the model, since it would need reset and at least
+five syncs after the restart, so the four refusals and the relay that
+follows them are checked by the flood proof and the bound checker instead.
+The pipeline model
 (``model/fit_pipeline.m``) follows one node cycle by cycle from point to
 applied fit and relay release, and checks that no stale point or fit is
 used.
@@ -736,16 +746,16 @@ used.
      - time
      - result
    * - flood_msgs
-     - newer only
+     - newer only, cleared at two refusals
      - lateness bound, any number of timeouts
-     - 717,462
-     - 61 s
+     - 719,100
+     - 57 s
      - pass
    * - flood_msgs_late
-     - newer only
+     - newer only, cleared at two refusals
      - late copies of the remembered root, one timeout
-     - 1,162,866
-     - 83 s
+     - 1,165,126
+     - 114 s
      - pass
    * - fit_pipeline
      -
@@ -754,16 +764,16 @@ used.
      - 1 s
      - pass
    * - flood_msgs, by hand
-     - equality
+     - equality, cleared at two refusals
      - late copies of the remembered root, one timeout
-     - 849,759
-     - 47 s
+     - 168,685
+     - 7 s
      - second relay of one root and sequence
    * - flood_msgs, by hand
-     - equality
+     - equality, cleared at two refusals
      - lateness bound, any number of timeouts
-     - 761,026
-     - 60 s
+     - 761,784
+     - 51 s
      - pass
 
 The two runs by hand set RELAY_MEMORY_NEWER to false. The first fails with
@@ -771,9 +781,11 @@ the case that led to the newer-only relay memory: node 1 follows root 0,
 relays sequence 1 and then sequence 2, and times out (it is root-eligible,
 so it becomes root). A late copy of sequence 1, relayed by node 2, makes it
 adopt root 0 again and relay sequence 1 a second time. Node 2, which is not
-root-eligible, gives the same trace through a timeout to unsynced. The second shows that the lateness bound alone
-already excludes that case, so the newer-only memory is what keeps one root
-safe when a copy is later than the bound.
+root-eligible, gives a trace of the same kind through a timeout to
+unsynced, and the current model finds such a trace first. The second shows
+that the lateness bound alone already excludes that case, so the
+newer-only memory is what keeps one root safe when a copy is later than the
+bound.
 
 The message model leaves out three syncs in a run (that run passed 16
 million states in four minutes without finishing), two frames in flight per

@@ -15,11 +15,12 @@
 -- Left out to keep the run under five minutes: the root sync period (a root
 -- may send at any time, up to MAX_SYNCS syncs in the whole run), the stagger
 -- of the election, promotion after PROMOTE_POINTS points instead of eight,
--- one retry instead of MAX_RETRIES, HOP_LIMIT of 3, enable, reset, and the
--- fit pipeline itself (fit_pipeline.m). Each receiver holds one frame in
--- flight, so two frames never overtake each other at one receiver, and a
--- frame that meets a full receiver is lost. With three syncs the run under
--- the lateness bound does not finish in five minutes.
+-- one retry instead of MAX_RETRIES, HOP_LIMIT of 3, enable, reset (so no
+-- root restarts), and the fit pipeline itself (fit_pipeline.m). Each
+-- receiver holds one frame in flight, so two frames never overtake each
+-- other at one receiver, and a frame that meets a full receiver is lost.
+-- With three syncs the run under the lateness bound does not finish in five
+-- minutes.
 
 const
   NODES: 3;
@@ -35,6 +36,9 @@ const
   -- the remembered one. False gives the earlier rule, which refused only the
   -- remembered sequence itself.
   RELAY_MEMORY_NEWER: true;
+  -- Clear the relay memory at this many refusals in a row. The RTL clears it
+  -- at the fourth, but two syncs in a run give at most two in a row.
+  REFUSALS_TO_CLEAR: 2;
   -- Exempt copies of the remembered root from the lateness bound, so they
   -- can arrive however late while that root is remembered, as the
   -- specification claims the memory allows. A copy that was exempt at a
@@ -101,6 +105,7 @@ type
 
     last_root: node_t;         -- last committed relay
     last_seq: seq_t;
+    refusals: 0..REFUSALS_TO_CLEAR-1;
     sent_seq: seq_t;           -- last sequence sent as root
     has_sent: boolean;
   end;
@@ -293,8 +298,23 @@ begin
   endif;
 end;
 
+-- Count refusals in a row, whatever the hop, and clear the memory at the limit
+procedure count_refusal(n: node_t; refused: boolean);
+begin
+  if !refused then
+    node[n].refusals := 0;
+  elsif node[n].refusals = REFUSALS_TO_CLEAR - 1 then
+    node[n].refusals := 0;
+    undefine node[n].last_root;
+    undefine node[n].last_seq;
+  else
+    node[n].refusals := node[n].refusals + 1;
+  endif;
+end;
+
 -- Take a point and schedule its relay
 procedure take_point(n: node_t; f: frame_t);
+var refused: boolean;
 begin
   assert !isundefined(node[n].root) & f.root = node[n].root "point of another root";
   if node[n].points < PROMOTE_POINTS then
@@ -304,13 +324,13 @@ begin
   node[n].fit_ghost := f.ghost;
   drop_relay(n);
   node[n].tx_retry_ok := false;
-  if f.hop + 1 < HOP_LIMIT then
-    if !remembered(n, f) then
-      node[n].relay := RELAY_WAIT;
-      node[n].relay_frame := f;
-      node[n].relay_frame.src := n;
-      node[n].relay_frame.hop := f.hop + 1;
-    endif;
+  refused := remembered(n, f);
+  count_refusal(n, refused);
+  if f.hop + 1 < HOP_LIMIT & !refused then
+    node[n].relay := RELAY_WAIT;
+    node[n].relay_frame := f;
+    node[n].relay_frame.src := n;
+    node[n].relay_frame.hop := f.hop + 1;
   endif;
 end;
 
@@ -376,6 +396,7 @@ startstate "cold start"
     node[n].tx_retries := 0;
     node[n].tx_is_sync := false;
     node[n].has_sent := false;
+    node[n].refusals := 0;
     for i: slot_t do
       air[n].valid[i] := false;
       undefine air[n].frame[i];
@@ -563,6 +584,7 @@ ruleset n: node_t do
     if !node[n].relay_is_sync then
       node[n].last_root := node[n].relay_frame.root;
       node[n].last_seq := node[n].relay_frame.seq;
+      node[n].refusals := 0;
     endif;
     drop_relay(n);
     collect();
@@ -626,6 +648,15 @@ invariant "one root ID per root"
 
 invariant "unsynced node holds no relay"
   forall n: node_t do node[n].role = UNSYNCED -> node[n].relay = RELAY_NONE endforall;
+
+-- Only late copies of the remembered root make refusals in a row, and a node
+-- that relayed and has no memory was cleared by them.
+cover "memory cleared by refusals"
+  !LATE_REMEMBERED_ROOT |
+  exists n: node_t do
+    isundefined(node[n].last_root) &
+    exists r: node_t do exists s: seq_t do relayed[n][r][s] endexists endexists
+  endexists;
 
 liveness "network drains"
   forall n: node_t do

@@ -49,6 +49,7 @@ module cty_flood
   localparam int unsigned PARENT_W = NODE_ID_W + HOP_W;
   localparam int unsigned LAST_W = HOP_W + CORR_W;
   localparam int unsigned RELAY_W = NODE_ID_W + SEQ_W;
+  localparam int unsigned REFUSAL_W = 2;
 
   // Compare by a ripple borrow, which maps to fewer cells than the carry
   // lookahead that synthesis builds for a relational operator.
@@ -96,6 +97,7 @@ module cty_flood
   logic                                 relay_known_q;
   logic          [       NODE_ID_W-1:0] relay_root_q;
   logic          [           SEQ_W-1:0] relay_seq_q;
+  logic          [       REFUSAL_W-1:0] refusals_q;
 
   // Point register
   logic                                 point_valid_q;
@@ -176,7 +178,7 @@ module cty_flood
   // A taken sync has its hop below the limit, so equality ends the relay
   assign relay_hop = {1'b0, sync_fields.hop} + 1'b1;
   // Refuse every sequence of the remembered root that is not newer, so a late
-  // copy is never relayed twice however long it was delayed.
+  // copy is not relayed twice however long it was delayed.
   assign relay_repeat = relay_known_q && (sync_fields.root == relay_root_q) && !newer(
       sync_fields.seq, relay_seq_q
   );
@@ -613,14 +615,32 @@ module cty_flood
 
   // Remember the last committed relay across epochs
   logic relay_commit;
+  logic relay_forget;
 
   assign relay_commit = request_taken && (role_q != ROLE_ROOT);
+  // Forget the relay at the fourth refusal in a row, because a root that
+  // restarted from reset sends sequences that the memory would refuse for up
+  // to half the sequence space.
+  assign relay_forget = sync_take && relay_repeat && (&refusals_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       relay_known_q <= 1'b0;
     end else if (relay_commit) begin
       relay_known_q <= 1'b1;
+    end else if (relay_forget) begin
+      relay_known_q <= 1'b0;
+    end
+  end
+
+  // Count refusals since the last allowed sync or committed relay
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refusals_q <= '0;
+    end else if (relay_commit || (sync_take && !relay_repeat)) begin
+      refusals_q <= '0;
+    end else if (sync_take) begin
+      refusals_q <= refusals_q + 1'b1;
     end
   end
 

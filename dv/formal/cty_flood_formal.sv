@@ -112,6 +112,37 @@ module cty_flood_formal
     end
   end
 
+  // Model the relay memory and its refusal count
+  logic                 memory_known_q;
+  logic [NODE_ID_W-1:0] memory_root_q;
+  logic [    SEQ_W-1:0] memory_seq_q;
+  logic [          1:0] memory_refusals_q;
+  logic [    SEQ_W-1:0] sync_gap;
+  logic                 sync_refused;
+
+  assign sync_gap = stamp_flood_sync.fields.seq - memory_seq_q;
+  assign sync_refused = u_flood.sync_take && memory_known_q &&
+      (stamp_flood_sync.fields.root == memory_root_q) && ((sync_gap == '0) || sync_gap[SEQ_W-1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      memory_known_q    <= 1'b0;
+      memory_root_q     <= '0;
+      memory_seq_q      <= '0;
+      memory_refusals_q <= '0;
+    end else if (relay_commit) begin
+      memory_known_q    <= 1'b1;
+      memory_root_q     <= flood_txins_req.root;
+      memory_seq_q      <= flood_txins_req.seq;
+      memory_refusals_q <= '0;
+    end else if (sync_refused) begin
+      if (memory_refusals_q == 2'd3) memory_known_q <= 1'b0;
+      memory_refusals_q <= memory_refusals_q + 1'b1;
+    end else if (u_flood.sync_take) begin
+      memory_refusals_q <= '0;
+    end
+  end
+
   // Note the epoch of the sync behind the next point
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,6 +185,9 @@ module cty_flood_formal
   always_comb begin
     if (rst_n && !init_q) begin
       if (relay_commit && watch_req) assert (!relayed_q || (retry_due_q && last_watch_q));
+      assert (u_flood.relay_known_q == memory_known_q);
+      if (memory_known_q)
+        assert ((u_flood.relay_root_q == memory_root_q) && (u_flood.relay_seq_q == memory_seq_q));
       if (flood_regress_point.valid) begin
         assert (taken_sync_q);
         assert (flood_regress_point.epoch == flood_all_epoch);
@@ -167,6 +201,7 @@ module cty_flood_formal
     if (rst_n && !init_q) begin
       assert (flood_regs_status.role != 2'd3);
       assert (flight_q == u_flood.flight_q);
+      assert (u_flood.refusals_q == memory_refusals_q);
       if (flood_regs_status.role != ROLE_UNSYNCED) assert (u_flood.enable_q);
       if ((flood_regs_status.role == ROLE_FOLLOWER) && regs_flood_enable)
         assert (u_flood.root_id_q != regs_flood_cfg.node_id);
@@ -191,7 +226,8 @@ module cty_flood_formal
                                  (u_flood.relay_seq_q == watch_seq)));
 
       // Watched relay against the relay memory
-      if (relayed_q) assert (u_flood.relay_known_q);
+      if (relayed_q && !gone_q && (u_flood.root_id_q == watch_root))
+        assert (u_flood.relay_known_q);
       if (relayed_q && u_flood.slot_valid_q && (flood_regs_status.role != ROLE_ROOT) &&
           (u_flood.root_id_q == watch_root) && (u_flood.seq_q == watch_seq))
         assert ((u_flood.retries_q != '0) && retry_due_q && last_watch_q && !flight_q);
@@ -207,6 +243,7 @@ module cty_flood_formal
         if (u_flood.root_id_q == watch_root) begin
           assert (u_flood.relay_root_q == watch_root);
           assert (SEQ_W'(u_flood.seq_q - watch_seq) < SEQ_W'(1 << (SEQ_W - 2)));
+          assert (SEQ_W'(u_flood.seq_q - u_flood.relay_seq_q) < SEQ_W'(1 << (SEQ_W - 2)));
         end
       end
     end

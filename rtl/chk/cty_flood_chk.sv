@@ -119,11 +119,22 @@ module cty_flood_chk
       && (flood_txins_req.seq == relay_seq_q);
 
   // Keep the checker's own copy of the last committed relay
-  logic                 relay_seen_q;
-  logic [NODE_ID_W-1:0] relay_seen_root_q;
-  logic [    SEQ_W-1:0] relay_seen_seq_q;
-  logic [    SEQ_W-1:0] relay_seen_gap;
-  logic                 relay_not_newer;
+  logic                        relay_seen_q;
+  logic        [NODE_ID_W-1:0] relay_seen_root_q;
+  logic        [    SEQ_W-1:0] relay_seen_seq_q;
+  logic        [    SEQ_W-1:0] relay_seen_gap;
+  logic                        relay_not_newer;
+  logic        [    SEQ_W-1:0] sync_seen_gap;
+  logic                        sync_refused;
+  logic                        memory_cleared;
+  int unsigned                 refused_in_row_q;
+
+  // Refuse a taken sync of the remembered root that is not newer
+  assign sync_seen_gap = stamp_flood_sync.fields.seq - relay_seen_seq_q;
+  assign sync_refused = sync_take && relay_seen_q
+      && (stamp_flood_sync.fields.root == relay_seen_root_q)
+      && (sync_seen_gap == '0 || sync_seen_gap[SEQ_W-1]);
+  assign memory_cleared = sync_refused && !relay_take && (refused_in_row_q == 3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +145,19 @@ module cty_flood_chk
       relay_seen_q      <= 1'b1;
       relay_seen_root_q <= flood_txins_req.root;
       relay_seen_seq_q  <= flood_txins_req.seq;
+    end else if (memory_cleared) begin
+      relay_seen_q <= 1'b0;
+    end
+  end
+
+  // Count refusals in a row, and start again at four
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_in_row_q <= 0;
+    end else if (relay_take || (sync_take && !sync_refused) || memory_cleared) begin
+      refused_in_row_q <= 0;
+    end else if (sync_refused) begin
+      refused_in_row_q <= refused_in_row_q + 1;
     end
   end
 
@@ -189,6 +213,12 @@ module cty_flood_chk
   a_one_relay_commit :
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     relay_take && relay_remembered |-> retry_due_q);
+
+  // The relay memory follows the checker's copy
+  a_relay_memory :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    (relay_known_q == relay_seen_q) && (!relay_seen_q
+    || ((relay_root_q == relay_seen_root_q) && (relay_seq_q == relay_seen_seq_q))));
 
   // A relay of the last committed root is newer, or the retry of that relay
   a_relay_seq_newer :
@@ -266,6 +296,9 @@ module cty_flood_chk
   c_request_waits :
   cover property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     flood_txins_req_valid && !txins_flood_req_ready);
+
+  c_memory_cleared :
+  cover property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen) memory_cleared);
 
 endmodule
 

@@ -32,6 +32,8 @@ time without ever stepping it backward once locked.
   parent choice by hop count, hop limit and CCA retries; one relay per
   sequence after an LFSR backoff that starts at the node's own fit, with a
   relay memory that refuses any sequence of the same root that is not newer
+  and is cleared by the fourth refusal in a row, so a restarted root gets
+  its relays back
 - Election stagger drawn from an LFSR warmed for 34 steps after enable, so
   nodes numbered in sequence draw different staggers
 - Sync period and root timeout counted in units of 256 ticks (3.2 us) on
@@ -112,7 +114,7 @@ the receiver's clock edge and phase word, on a fixed seed. The accuracy
 figures come from one run of each test. The per-unit cell counts come from
 synthesizing each unit alone and add up to more than the whole block.
 `make model` last passed with three nodes, 3-bit sequences and two syncs
-per run (717,462 states for the message model and 1,162,866 with late
+per run (719,100 states for the message model and 1,165,126 with late
 copies). No layout figure is given, because `make pnr` has not completed
 on this RTL (see the known issues).
 
@@ -120,7 +122,6 @@ on this RTL (see the known issues).
 
 | issue | reason |
 |---|---|
-| A root that restarts from reset stops the relays of its followers until its sequence passes the one they remember, up to 32,769 sync periods (about 9.1 hours at 1 s). | The relay memory refuses every sequence of the remembered root that is not newer, so that a late copy is never relayed twice, and a restarted root's sequence 1 cannot be told apart from a late copy. A second root-eligible node takes over and ends the stall, so the effect is limited to meshes with one eligible root. |
 | A CMP_CTRL write sets both arm bits, so a read-modify-write for one channel re-arms the other if it fired as a one-shot in between. | The register keeps one word for both channels. The integration guide describes the hazard. |
 | The one-tick pulse agreement is missed in the noisy single-hop run (12.9 ns against 12.5 ns). | With 20 ns RMS SFD noise the two nodes' network times differ by up to about 17.5 ns at an instant, while the mean errors meet their targets. The test stays in as a known issue. |
 | `make pnr` has not completed on this RTL, and the gate-level tests of the synthesized netlist have no make target yet. | One layout run was stopped in detailed routing to free the machine. After global route it had 46% utilization, a worst setup slack of −0.55 ns at the slow corner on a path of the regression sequencer's state, 19 failing endpoints and 1.04 ns of clock skew through the clock gates, so routing, DRC and hold are not known. The clock gates are checked only by `make gates` on the wrapper alone. |
