@@ -12,8 +12,11 @@ PDK_ROOT   ?= /opt/pdk
 CELL_LIB   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SEEDS ?= 1 2 3
 FORMAL     ?= $(wildcard dv/formal/*.sby)
+NETLIST    ?=
+GATESIM    := $(BUILD)/gatesim
+SYN_NETLIST := $(GATESIM)/syn/$(TOP)/results/ihp-sg13g2/$(TOP)/base/1_2_yosys.v
 
-.PHONY: all ci lint elab test coverage model formal synth gates pnr mutants format clean
+.PHONY: all ci lint elab test coverage model formal synth gates gatesim pnr mutants format clean
 
 all: lint elab test
 
@@ -83,6 +86,14 @@ gates:
 	  vvp -n $(BUILD)/gates/tb.vvp +seed=$$seed | tee $(BUILD)/gates/seed$$seed.log; \
 	  grep -q '^gates: PASS' $(BUILD)/gates/seed$$seed.log || exit 1; \
 	done
+
+# Synthesize the whole block unless NETLIST names a netlist, then run the gate-level tests in Icarus
+gatesim:
+	@mkdir -p $(GATESIM)
+	if [ -z "$(NETLIST)" ]; then \
+	  CTY_SYN_BUILD=$(abspath $(GATESIM)/syn) TMPDIR=/tmp bash syn/run.sh synth $(TOP) || exit 1; \
+	fi
+	$(PYTHON) scripts/gatesim.py --netlist $(or $(NETLIST),$(SYN_NETLIST)) --cells $(CELL_LIB) --build $(GATESIM)
 
 pnr:
 	bash syn/run.sh pnr
