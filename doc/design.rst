@@ -172,8 +172,9 @@ library clock gate sg13g2_lgcp_1 driving flops without enables, so a group
 costs one gate cell instead of a multiplexer per bit. ``make gates``
 simulates the two views side by side in Icarus with the library cell model
 (widths from 1 to 64 bits, random enable, data and asynchronous reset,
-three seeds of 20,000 cycles) and fails on the first difference. The
-gate-level test of the whole synthesized netlist has not been run yet.
+three seeds of 20,000 cycles) and fails on the first difference.
+``make gatesim`` runs the whole synthesized netlist, with its clock gates,
+in Icarus from X through a reset and a top-level relay scenario.
 
 Flops with per-bit or mixed enables, counters that load in every cycle and
 groups of a few bits stay plain flops. The groups of each unit are listed

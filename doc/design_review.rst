@@ -221,8 +221,8 @@ reworked block.
        model is an enable flop on the one clock, and only its synthesis
        view holds the library clock gate.
      - make gates (both views side by side in Icarus with the library
-       cell model, three seeds). The gate-level test of the whole
-       synthesized netlist has not been run yet.
+       cell model, three seeds), and make gatesim (the whole synthesized
+       netlist in Icarus, reset from X and a follower relay)
    * - A3
      - A backoff counted in prescaler units starts at a random point of
        its first unit, so siblings drawing 2 and 3 can leave 2 cycles

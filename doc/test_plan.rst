@@ -788,3 +788,109 @@ The counterexamples of these models led to the sequence continuation of a
 re-elected root, the relay drop on an out-of-sync fit, the relay memory and
 its newer-only rule, the timing conditions of the interface specification,
 and to the 8-bit point id.
+
+Gate-level tests
+----------------
+
+``make gatesim`` checks the synthesized netlist of the whole block in
+Icarus Verilog. It synthesizes cty_tsu with ``syn/run.sh synth cty_tsu``
+into ``build/gatesim/syn`` and tests the netlist ``1_2_yosys.v`` that
+the flow writes. To check another netlist, such as the routed
+``6_final.v`` of a ``make pnr`` run, you name it and no synthesis is run::
+
+   make gatesim NETLIST=<layout build>/cty_tsu/results/ihp-sg13g2/cty_tsu/base/6_final.v
+
+The netlist is compiled with the library cell models
+(``sg13g2_stdcell.v`` and ``sg13g2_udp.v`` under ``PDK_ROOT``) and
+``-gno-specify``, so every cell has zero delay and no timing check runs.
+Every flop starts at X. The tests are cocotb tests in
+``dv/gates/gate_cases.py``, and each runs in its own simulator process.
+They drive and sample the ports of cty_tsu alone, because the netlist keeps
+no internal signal. A missing netlist, a failed synthesis or a failed
+compile fails the target. It prints one line per test with PASS or FAIL
+and its run time, then ``N passed, N failed``, and exits nonzero on any
+failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_reset_from_x
+     - rst_n is held low for 9 clock edges, with every input at 0
+       (``radio_tsu_tx_ready`` at 1). From the first cycle with
+       rst_n high, ``pready``, ``pslverr``, ``tsu_host_irq``,
+       ``tsu_radio_tx_valid`` and ``tsu_pin_pulse`` must be 0 or 1 in every
+       cycle. After 300 idle cycles every register is read once. A data
+       output (``prdata``, ``tsu_radio_tx_data``) or a register bit at X is
+       reported by name and does not fail the test.
+   * - test_follower_relay
+     - A node (NODE_ID 0x40, not root-eligible) is configured over APB and
+       receives two sync frames (sequences 7 and 8, hop 0) of a root with
+       ID 0x05, 5,120 ticks apart. The frames are built with ``dv/model``
+       and driven on the RX ports back to back after the SFD strobe. The
+       root's time fields follow a line through the RX stamps of the
+       frames with a rate 30 ppm above the node's clock. After each fit the
+       test checks STATUS (role, root, hop, points, lock), the exact
+       IRQ_STATUS bits, and the network time against the root's line.
+       It then takes the one relayed frame with ``radio_tsu_tx_ready``
+       high and tx_start in the cycle after the first byte, and checks its
+       bytes against the model (template, sequence 8, hop 1, correction
+       and FCS), with its time field within 15 ns of the root's time at
+       the TX SFD plus HOP_COMP. Last it checks lock and in-sync status,
+       TX_DONE on ``tsu_host_irq``, LAST_HOP, LAST_CORR, RATE, and the two
+       RX stamps and the TX stamp in the queue. The control outputs are
+       checked for X in every cycle as above.
+
+The 15 ns limit is the single-hop accuracy target. RATE must lie within
+30 ppm × 2 × 128 / 5,120 (1.5 ppm) of the root's rate, because the fit
+takes x in units of 128 ticks. The settings are constants at the top of
+``dv/gates/gate_cases.py``: SYNC_PERIOD 20 units, ROOT_TIMEOUT 64 units,
+BACKOFF_UNIT 8 with BACKOFF_EXP 2, TX latency 200, RX latency 130 and
+HOP_COMP 77 (1/64 tick). The run takes about 9,500 cycles.
+
+Run the same tests on the RTL first, because a failure that also shows
+there is a fault of the testbench::
+
+   python3 scripts/gatesim.py --rtl
+
+This builds cty_tsu with its bound checkers in Verilator through
+``dv/tb/runner.py``, in ``build/gatesim/rtl``. Verilator has no X, so the
+X checks pass there trivially.
+
+The target is not part of CI, because it needs the OpenROAD flow and the
+PDK. It checks function and reset at zero delay. It does not check timing
+(no SDF is read), and it runs no assertion and collects no coverage. The
+physical cells that the flow places (``sg13g2_fill_1``, ``sg13g2_fill_2``,
+``sg13g2_decap_4``, ``sg13g2_decap_8``, ``sg13g2_antennanp``, the tie
+cells) all have models in the library, and the platform has no tap cell,
+so a routed netlist needs no stub. Note that in a routed netlist the clock
+reaches the flops through buffer trees of different depth. At zero delay a
+flop at a deep leaf can then take the new value of a flop that was clocked
+a few delta cycles earlier, so a failure that shows only on a routed
+netlist must be checked for such a race before it is taken as a design
+fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - test
+     - result
+     - run time
+   * - ``1_2_yosys.v``, 17,251 cells
+     - test_reset_from_x
+     - pass, no X on any output or register
+     - 4.4 s
+   * - ``1_2_yosys.v``, 17,251 cells
+     - test_follower_relay
+     - pass, relayed time 0.026 ns from the root, RATE 30.518 ppm
+     - 15.4 s
+   * - RTL in Verilator
+     - both
+     - pass
+     - 1.0 s and 3.6 s
+
+The whole ``make gatesim`` run took 109 s, most of it synthesis. The routed
+netlist has not been tested, because no ``make pnr`` run has finished on
+this RTL.

@@ -62,12 +62,12 @@ time without ever stepping it backward once locked.
 You need Verilator 5.052, slang, Yosys with read_slang, eqy, SymbiYosys,
 Icarus Verilog and Python 3. `.ci/run` installs the Python packages (cocotb
 2.1.0, cocotb-coverage 2.0, cocotbext-apb 1.1.0, pytest, pytest-xdist,
-NumPy). `make gates` needs the IHP SG13G2 cell models under `PDK_ROOT`
-(default /opt/pdk). `make model` needs the Debian package rumur, and
-`make synth` and `make pnr` need the OpenROAD flow with the IHP SG13G2 PDK
-(`FLOW_HOME`, `PDK_ROOT`). Simulation, lint and proofs read
-`rtl/cty_tsu.f`, and synthesis reads `rtl/cty_tsu_syn.f`, which takes the
-clock-gate view of the register-group wrapper.
+NumPy). `make gates` and `make gatesim` need the IHP SG13G2 cell models
+under `PDK_ROOT` (default /opt/pdk). `make model` needs the Debian package
+rumur, and `make synth`, `make pnr` and `make gatesim` need the OpenROAD
+flow with the IHP SG13G2 PDK (`FLOW_HOME`, `PDK_ROOT`). Simulation, lint
+and proofs read `rtl/cty_tsu.f`, and synthesis reads `rtl/cty_tsu_syn.f`,
+which takes the clock-gate view of the register-group wrapper.
 
 The test command is `make ci`, which runs `.ci/run`.
 
@@ -84,6 +84,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | `make model` | Murphi models of the flood protocol and the fit pipeline |
 | `make synth` | synthesis of every unit alone and of the whole block, with cells, flops, clock gates, buffers and slow-corner slack |
 | `make pnr` | layout of the whole block through the stock flow |
+| `make gatesim` | synthesis of the whole block (or the netlist named by `NETLIST`), then a reset from X and a follower relay scenario on the netlist in Icarus, outside CI |
 
 ## Measured results
 
@@ -104,6 +105,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | formal proofs | every proof passes | 5 of 5, unbounded (k-induction or PDR) | `make formal` |
 | mutants | every one killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor | `make mutants` |
 | register-group views | equal | equal over three seeds of 20,000 cycles | `make gates` |
+| synthesized netlist in Icarus, started from X | control outputs known after reset, relayed time within 15 ns | 2 of 2 pass, no X at any output or register, relayed time 0.026 ns off (4.4 s and 15.4 s) | `make gatesim` |
 
 The exact runs use an air model that reports the SFD phase exactly, so
 they measure the arithmetic of stamping, fitting and steering. The noisy
@@ -123,7 +125,7 @@ on this RTL (see the known issues).
 | A root that restarts from reset stops the relays of its followers until its sequence passes the one they remember, up to 32,769 sync periods (about 9.1 hours at 1 s). | The relay memory refuses every sequence of the remembered root that is not newer, so that a late copy is never relayed twice, and a restarted root's sequence 1 cannot be told apart from a late copy. A second root-eligible node takes over and ends the stall, so the effect is limited to meshes with one eligible root. |
 | A CMP_CTRL write sets both arm bits, so a read-modify-write for one channel re-arms the other if it fired as a one-shot in between. | The register keeps one word for both channels. The integration guide describes the hazard. |
 | The one-tick pulse agreement is missed in the noisy single-hop run (12.9 ns against 12.5 ns). | With 20 ns RMS SFD noise the two nodes' network times differ by up to about 17.5 ns at an instant, while the mean errors meet their targets. The test stays in as a known issue. |
-| `make pnr` has not completed on this RTL, and the gate-level tests of the synthesized netlist have no make target yet. | One layout run was stopped in detailed routing to free the machine. After global route it had 46% utilization, a worst setup slack of −0.55 ns at the slow corner on a path of the regression sequencer's state, 19 failing endpoints and 1.04 ns of clock skew through the clock gates, so routing, DRC and hold are not known. The clock gates are checked only by `make gates` on the wrapper alone. |
+| `make pnr` has not completed on this RTL, so the routed netlist has not been through `make gatesim`. | One layout run was stopped in detailed routing to free the machine. After global route it had 46% utilization, a worst setup slack of −0.55 ns at the slow corner on a path of the regression sequencer's state, 19 failing endpoints and 1.04 ns of clock skew through the clock gates, so routing, DRC and hold are not known. The synthesized netlist passes `make gatesim`. |
 | cty_timebase is 960 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
 | Some reachable RTL branches are not covered. | The NODE_ID 0 seed of the LFSR, a range drop of the last table slot, a fit in which every point fails a range check, and an RX SFD meeting a TX start in one cycle (`make coverage` lists them). |
 | The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
