@@ -864,12 +864,12 @@ PDK. It checks function and reset at zero delay. It does not check timing
 physical cells that the flow places (``sg13g2_fill_1``, ``sg13g2_fill_2``,
 ``sg13g2_decap_4``, ``sg13g2_decap_8``, ``sg13g2_antennanp``, the tie
 cells) all have models in the library, and the platform has no tap cell,
-so a routed netlist needs no stub. Note that in a routed netlist the clock
-reaches the flops through buffer trees of different depth. At zero delay a
-flop at a deep leaf can then take the new value of a flop that was clocked
-a few delta cycles earlier, so a failure that shows only on a routed
-netlist must be checked for such a race before it is taken as a design
-fault.
+so a routed netlist needs no stub. Note that after clock-tree synthesis the
+clock reaches the flops through buffer trees of different depth. At zero
+delay a flop at a deep leaf could then take the new value of a flop that
+was clocked a few delta cycles earlier, so a failure that shows only after
+clock-tree synthesis must be checked for such a race before it is taken as
+a design fault. The netlist after clock-tree synthesis below showed none.
 
 .. list-table::
    :header-rows: 1
@@ -886,11 +886,24 @@ fault.
      - test_follower_relay
      - pass, relayed time 0.026 ns from the root, RATE 30.518 ppm
      - 15.4 s
+   * - ``4_cts.v``, after clock-tree synthesis
+     - test_reset_from_x
+     - pass, no X on any output or register
+     - 4.6 s
+   * - ``4_cts.v``, after clock-tree synthesis
+     - test_follower_relay
+     - pass, same relayed time and RATE as above
+     - 19.4 s
    * - RTL in Verilator
      - both
      - pass
      - 1.0 s and 3.6 s
 
-The whole ``make gatesim`` run took 109 s, most of it synthesis. The routed
-netlist has not been tested, because no ``make pnr`` run has finished on
-this RTL.
+The whole ``make gatesim`` run took 109 s, most of it synthesis. The netlist
+``4_cts.v`` was written with OpenROAD's ``write_verilog`` from
+``4_cts.odb`` of a ``make pnr`` run on the same RTL that was still routing.
+Besides the synthesized logic it holds 866 clock-tree buffers
+(``sg13g2_buf_16``) and 531 hold delay cells (``sg13g2_dlygate4sd3_1``),
+and it was run with ``NETLIST`` set to it. The routed netlist
+``6_final.v`` has not been tested, because no ``make pnr`` run has
+finished on this RTL.
