@@ -184,10 +184,13 @@ Regression datapath
 
 cty_regress computes every fit on one 64-bit adder. A product is formed by
 shift and add over the multiplier register, one bit per cycle, and both
-divisions (the rate by D and the intercept by n) are restoring loops on the
-same adder. The fit works on differences from the newest point, so the
-table keeps only the low bits of each point and the newest point is kept in
-full.
+divisions (the rate by D and the intercept by n) take one quotient bit per
+cycle. The fit works on differences from the newest point, so the table
+keeps only the low bits of each point and the newest point is kept in full.
+
+The adder result only ever reaches flops. Its range tests and the quotient
+bits are registered before any decision or clock-gate enable uses them, as
+described under "Range checks" below.
 
 Widths
 ~~~~~~
@@ -279,6 +282,57 @@ pass cut short by a new point leaves its older points untested. Points come
 from sync frames tens of thousands of cycles apart, so neither can happen in
 the block.
 
+Range checks
+~~~~~~~~~~~~
+
+Six tests are made on the adder result: dx out of range (SUM_DX), older
+than AGE_LIMIT (SUM_AGE), dy out of range (SUM_DY), the offset jump
+(START), the divisor check (DIV_CHECK) and the rate field (DIV_ROUND). A
+failing test sets one flop, check_failed_q, and the sequencer acts on it in
+the next step, so no path runs from the adder through the sequencer or the
+table bookkeeping. The step that follows a failed test runs no test of its
+own and keeps none of its results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - failed test
+     - next step
+     - action in that step
+   * - dx, age or dy
+     - SUM_AGE, SUM_DY or SUM_ADD_Y
+     - the entry's valid bit is cleared and the pass moves to the next
+       slot. SUM_ADD_Y then adds nothing to Σdy and does not count the point.
+   * - offset jump
+     - SUM_DX
+     - the table is flushed to the newest point and SUM_DX is held one
+       cycle, so slot 0 is read after the flush
+   * - divisor or rate
+     - DIV_SHIFT or DIV_SIGN
+     - the fit goes to DROP
+
+A dropped entry therefore takes one cycle more than the test that failed,
+and a flush or a dropped fit one cycle more. The flush and the entry drop
+are applied before an epoch change or a point write of the same cycle, in
+the order in which they were decided. A fit in which every test passes
+takes no extra cycle.
+
+The rate division does not restore. In each step y is loaded with
+2r − D′ when the previous remainder r is positive or zero and with 2r + D′
+when it is negative (D′ is D × 2\ :sup:`3`), and the quotient bit is the
+inverted sign of the result. The quotient bits are those of a restoring
+division, and every remainder lies in [−D′, D′), below 2\ :sup:`61` in
+magnitude, so 64 bits hold it. The load of y then does not depend on the
+adder, and the gate enable of y sees only the sequencer. The final
+remainder is not used.
+
+In the netlist of ``make synth`` for cty_regress alone, timed at the slow
+corner without wires, no path leads from the multiplicand or the sums Σdx
+and Σdy to a clock-gate enable or to the valid bits, the suspect flag or
+the sequencer state and counters. The longest path between flops is 5.5 ns,
+from the sequencer state through the operand select and the adder into the
+multiplicand.
+
 The number of dropped x bits and the offset unit were chosen by applying
 the truncations in NumPy to the scenarios of the numerics test
 (test_numerics: eight points 10 s apart, 20 ns RMS noise, 40 seeds) and to
@@ -330,10 +384,11 @@ Register groups
 
 Every group below is an instance of cty_gated_reg, so in the netlist it is
 one clock gate driving flops without enables. The table rows are built from
-the same wrapper inside cty_rf. The remaining 38 flops (the table valid
-bits, the suspect flag and slot, the sequencer state and counters, three
-sign flags and the remainder of the divider by n) have per-bit or mixed
-enables or load every cycle, and stay plain flops.
+the same wrapper inside cty_rf. The remaining 40 flops (the table valid
+bits, the suspect flag and slot, the sequencer state, its refit and check
+flags and counters, the spread flag, three sign flags and the remainder of
+the divider by n) have per-bit or mixed enables or load every cycle, and
+stay plain flops.
 
 .. list-table::
    :header-rows: 1
@@ -383,7 +438,11 @@ point to the fit: eight points and a refit of seven after the newest point
 was held as a suspect (test_outlier_full_table and
 test_outlier_step_full_table). The fit then leads its apply instant by
 2,010 cycles, against the required 200 and the budget of 3,800 cycles for
-the fit.
+the fit. No range test fails in that fit. A failed test costs one cycle
+(see "Range checks"), which leaves a dropped entry shorter than a summed
+one, and an offset jump leaves a single point, so a fit with a failed test
+is never the longest. The formal harness of ``make formal`` bounds every
+sequencer path at 2,051 cycles.
 
 Timebase and stamp
 ------------------

@@ -189,8 +189,8 @@ under 20,000. The area plan (clock-gated register groups, narrower
 regression operands, a minimal register map, prescaled flood timers) was
 reviewed before the RTL changed, and its specification changes were
 reviewed again once written. Rows A1 to A5 come from the first review, S1
-to S13 from the second, and V1 to V5 from verification and timing of the
-reworked block.
+to S13 from the second, and V1 to V6 from verification, timing and layout
+of the reworked block.
 
 .. list-table::
    :header-rows: 1
@@ -402,4 +402,21 @@ reworked block.
      - low
      - The checker holds every bit and adds new events.
      - test_radio: test_rx_phase_extremes
+   * - V6
+     - Layout at the slow corner failed setup by 0.89 ns before repair and
+       0.55 ns after it, from the regression sequencer state through the
+       adder operand selects, the 65-bit adder and its range tests into
+       the table valid bits, the suspect flag, the slot counter and the
+       state. The netlist without wires had 2.9 ns of slack, which wires,
+       select buffering and about 0.5 ns of clock-gate skew used up. The
+       divide step also drove the clock-gate enable of y from the adder.
+     - medium
+     - The range tests set one flop and act in the next step, and an
+       offset jump holds the first sum step one cycle. The rate division
+       no longer restores, so y loads in every divide step. Fits are
+       unchanged to the bit.
+     - test_regress (every case, with its fits once compared bit for bit
+       with the previous RTL); make formal (cty_regress); make synth with
+       the worst paths of the cty_regress netlist. make pnr has not been
+       rerun.
 

@@ -507,7 +507,7 @@ the unit's inputs, with these exceptions and reductions:
   every path the sequencer can take, but not the values of the rate, the
   target or the apply instant. The apply instant is checked against the
   local time by the checker in simulation. The harness bounds the elapsed
-  cycles at each sequencer step by the longest path to that step (2,049
+  cycles at each sequencer step by the longest path to that step (2,051
   cycles to the fit), and proves that bound as part of the proof. Points
   and epoch changes may arrive in any cycle.
 * cty_stamp: cty_rxparse is included as the source of frame starts and

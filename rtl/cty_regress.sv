@@ -121,6 +121,16 @@ module cty_regress
     valid_d   = valid_q;
     suspect_d = suspect_q;
 
+    // Keep only the newest point after an offset jump. This flush and the
+    // entry drop act on a check of the step before, so they go ahead of an
+    // epoch change or a write in the same cycle.
+    if (offset_flush) begin
+      valid_d             = '0;
+      valid_d[ref_slot_q] = 1'b1;
+      suspect_d           = 1'b0;
+    end
+    if (entry_drop) valid_d[slot] = 1'b0;
+
     if (epoch_change) begin
       valid_d   = '0;
       suspect_d = 1'b0;
@@ -130,14 +140,6 @@ module cty_regress
       if (write_slot_q == suspect_slot_q) suspect_d = 1'b0;
     end
 
-    // Keep only the newest point after an offset jump
-    if (offset_flush) begin
-      valid_d             = '0;
-      valid_d[ref_slot_q] = 1'b1;
-      suspect_d           = 1'b0;
-    end
-
-    if (entry_drop) valid_d[slot] = 1'b0;
     if (worst_drop) valid_d[worst_slot] = 1'b0;
     if (suspect_drop) begin
       valid_d[suspect_slot_q] = 1'b0;

@@ -45,6 +45,7 @@ module cty_regress_alu
   // Shared adder
   logic   [             ACC_W-1:0] p_operand;
   logic   [             ACC_W-1:0] q_operand;
+  logic                            add_sub;
   logic   [               ACC_W:0] sum;
 
   // Accumulators and sums
@@ -148,14 +149,19 @@ module cty_regress_alu
     endcase
   end
 
+  // Divide without restoring: a negative remainder adds the divisor back in
+  // the next step instead of reloading y, so the adder never reaches y's
+  // clock gate. The remainder stays within the divisor, below 2^61.
+  assign add_sub = ctrl.add_sub && !(ctrl.p_top_div && top_q);
+
   // Add or subtract with one bit of headroom
   always_comb begin
     logic p_top;
     logic q_top;
     p_top = ctrl.p_top_div ? top_q : (ctrl.p_top_zero ? 1'b0 : p_operand[ACC_W-1]);
     q_top = ctrl.q_top_zero ? 1'b0 : q_operand[ACC_W-1];
-    sum = {p_top, p_operand} + ({q_top, q_operand} ^ {(ACC_W + 1) {ctrl.add_sub}}) +
-        (ACC_W + 1)'(ctrl.add_sub | ctrl.add_round);
+    sum = {p_top, p_operand} + ({q_top, q_operand} ^ {(ACC_W + 1) {add_sub}}) +
+        (ACC_W + 1)'(add_sub | ctrl.add_round);
   end
 
   assign sum_negative = sum[ACC_W];
@@ -244,7 +250,7 @@ module cty_regress_alu
   // Accumulator y, also the divider remainder
   always_comb begin
     y_en = ctrl.y_clear || ctrl.y_load || ctrl.y_load_masked || (ctrl.step_y && mp[0]) ||
-        (ctrl.y_commit && !sum_negative) || ctrl.y_shift || ctrl.y_divide;
+        ctrl.y_commit || ctrl.y_shift || ctrl.y_divide;
     y_d = {
       sum[ACC_W-1:INTERCEPT_SHIFT],
       sum[INTERCEPT_SHIFT-1:0] & {INTERCEPT_SHIFT{!ctrl.y_load_masked}}

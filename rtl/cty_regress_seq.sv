@@ -45,19 +45,20 @@ module cty_regress_seq
 
   state_e                state_q;
   state_e                state_d;
-  state_e                state_base;
   logic   [ COUNT_W-1:0] count_q;
   logic                  count_clear;
   logic                  count_hold;
   logic   [  SLOT_W-1:0] slot_q;
   logic                  slot_clear;
   logic                  slot_inc;
-  logic                  slot_inc_base;
   logic   [POINTS_W-1:0] points_q;
   logic                  points_clear;
   logic                  points_inc;
   logic                  refit_q;
   logic                  refit_d;
+  logic                  check_failed_q;
+  logic                  check_failed_d;
+  logic                  fit_drop;
 
   // Range checks on the adder result
   logic                  check_dx;
@@ -74,11 +75,11 @@ module cty_regress_seq
 
   // Steps and controls
   always_comb begin
-    state_base    = state_q;
+    state_d       = state_q;
     count_clear   = 1'b1;
     count_hold    = 1'b0;
     slot_clear    = 1'b0;
-    slot_inc_base = 1'b0;
+    slot_inc      = 1'b0;
     points_clear  = 1'b0;
     points_inc    = 1'b0;
     refit_d       = refit_q;
@@ -108,9 +109,9 @@ module cty_regress_seq
         ctrl.p_sel = P_POINT_T;
         ctrl.q_sel = Q_POINT_X;
         ctrl.add_sub = 1'b1;
-        state_base = START;
+        state_d = START;
       end else begin
-        state_base = IDLE;
+        state_d = IDLE;
       end
     end else begin
       case (state_q)
@@ -128,21 +129,24 @@ module cty_regress_seq
           ctrl.sy_clear = 1'b1;
           points_clear  = 1'b1;
           slot_clear    = 1'b1;
-          state_base    = SUM_DX;
+          state_d       = SUM_DX;
         end
 
-        // Check one point and add it to the sums
+        // Check one point and add it to the sums. After an offset jump the
+        // first step waits a cycle, so that slot 0 is read after the flush.
         SUM_DX: begin
           ctrl.p_sel         = P_ENTRY_X;
           ctrl.q_sel         = Q_REF_XMOD;
           ctrl.add_sub       = 1'b1;
           ctrl.mp_load_delta = 1'b1;
-          if (!included) begin
-            slot_inc_base = 1'b1;
-            state_base = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
+          if (offset_flush) begin
+            state_d = SUM_DX;
+          end else if (!included) begin
+            slot_inc = 1'b1;
+            state_d  = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
           end else begin
-            check_dx   = 1'b1;
-            state_base = SUM_AGE;
+            check_dx = 1'b1;
+            state_d  = SUM_AGE;
           end
         end
 
@@ -150,7 +154,7 @@ module cty_regress_seq
           ctrl.p_sel = P_MP;
           ctrl.q_sel = Q_AGE;
           check_age  = 1'b1;
-          state_base = SUM_DY;
+          state_d    = SUM_DY;
         end
 
         SUM_DY: begin
@@ -159,29 +163,29 @@ module cty_regress_seq
           ctrl.add_sub        = 1'b1;
           ctrl.mc_load_offset = 1'b1;
           check_dy            = 1'b1;
-          state_base          = SUM_ADD_Y;
+          state_d             = SUM_ADD_Y;
         end
 
         SUM_ADD_Y: begin
           ctrl.p_sel   = P_SY;
           ctrl.q_sel   = Q_MC;
-          ctrl.sy_load = 1'b1;
-          points_inc   = 1'b1;
-          state_base   = SUM_ADD_X;
+          ctrl.sy_load = !entry_drop;
+          points_inc   = !entry_drop;
+          state_d      = SUM_ADD_X;
         end
 
         SUM_ADD_X: begin
           ctrl.p_sel   = P_MP;
           ctrl.q_sel   = Q_S1;
           ctrl.s1_load = 1'b1;
-          state_base   = SUM_MUL_XY;
+          state_d      = SUM_MUL_XY;
         end
 
         SUM_MUL_XY: begin
           ctrl.step_y = 1'b1;
           step_signed = 1'b1;
           step_last   = count_q == COUNT_W'(DX_W - 1);
-          if (step_last) state_base = SUM_RELOAD;
+          if (step_last) state_d = SUM_RELOAD;
         end
 
         SUM_RELOAD: begin
@@ -190,7 +194,7 @@ module cty_regress_seq
           ctrl.add_sub       = 1'b1;
           ctrl.mc_load_delta = 1'b1;
           ctrl.mp_load_delta = 1'b1;
-          state_base         = SUM_MUL_XX;
+          state_d            = SUM_MUL_XX;
         end
 
         SUM_MUL_XX: begin
@@ -198,8 +202,8 @@ module cty_regress_seq
           step_signed = 1'b1;
           step_last   = count_q == COUNT_W'(DX_W - 1);
           if (step_last) begin
-            slot_inc_base = 1'b1;
-            state_base = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
+            slot_inc = 1'b1;
+            state_d  = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
           end
         end
 
@@ -207,9 +211,9 @@ module cty_regress_seq
         // points without spread in x (a single point among them) keep the rate
         SUM_DONE: begin
           suspect_drop = !refit_q && suspect && (points_q < POINTS_W'(4));
-          if (points_q == '0) state_base = DROP;
-          else if (no_spread) state_base = RATE_KEEP;
-          else state_base = SXX_COPY;
+          if (points_q == '0) state_d = DROP;
+          else if (no_spread) state_d = RATE_KEEP;
+          else state_d = SXX_COPY;
         end
 
         // Form n*Sxx - S1^2 in x
@@ -218,20 +222,20 @@ module cty_regress_seq
           ctrl.mc_load_full  = 1'b1;
           ctrl.mp_load_const = 1'b1;
           ctrl.mp_const      = MP_W'(points_q - 1'b1);
-          state_base         = SXX_MUL;
+          state_d            = SXX_MUL;
         end
 
         SXX_MUL: begin
           ctrl.step_x = 1'b1;
           step_last   = count_q == COUNT_W'(COUNT_STEPS - 1);
-          if (step_last) state_base = S1_LOAD;
+          if (step_last) state_d = S1_LOAD;
         end
 
         S1_LOAD: begin
           ctrl.q_sel        = Q_S1;
           ctrl.mc_load_full = 1'b1;
           ctrl.mp_load_full = 1'b1;
-          state_base        = S1_MUL;
+          state_d           = S1_MUL;
         end
 
         S1_MUL: begin
@@ -239,7 +243,7 @@ module cty_regress_seq
           step_signed = 1'b1;
           step_neg    = 1'b1;
           step_last   = count_q == COUNT_W'(S1_W - 1);
-          if (step_last) state_base = SXY_COPY;
+          if (step_last) state_d = SXY_COPY;
         end
 
         // Form n*Sxy - S1*Sy in y
@@ -248,25 +252,25 @@ module cty_regress_seq
           ctrl.mc_load_full  = 1'b1;
           ctrl.mp_load_const = 1'b1;
           ctrl.mp_const      = MP_W'(points_q - 1'b1);
-          state_base         = SXY_MUL;
+          state_d            = SXY_MUL;
         end
 
         SXY_MUL: begin
           ctrl.step_y = 1'b1;
           step_last   = count_q == COUNT_W'(COUNT_STEPS - 1);
-          if (step_last) state_base = SY_LOAD;
+          if (step_last) state_d = SY_LOAD;
         end
 
         SY_LOAD: begin
           ctrl.p_sel        = P_SY;
           ctrl.mc_load_full = 1'b1;
-          state_base        = SY_LOAD_S1;
+          state_d           = SY_LOAD_S1;
         end
 
         SY_LOAD_S1: begin
           ctrl.q_sel        = Q_S1;
           ctrl.mp_load_full = 1'b1;
-          state_base        = SY_MUL;
+          state_d           = SY_MUL;
         end
 
         SY_MUL: begin
@@ -274,7 +278,7 @@ module cty_regress_seq
           step_signed = 1'b1;
           step_neg    = 1'b1;
           step_last   = count_q == COUNT_W'(S1_W - 1);
-          if (step_last) state_base = DIV_COPY;
+          if (step_last) state_d = DIV_COPY;
         end
 
         // Divide |N| * 2^31 by D * 2^3 for the rate and one rounding bit
@@ -283,7 +287,7 @@ module cty_regress_seq
           ctrl.mc_load_full = 1'b1;
           ctrl.sign_n_load  = 1'b1;
           ctrl.y_clear      = 1'b1;
-          state_base        = DIV_ABS;
+          state_d           = DIV_ABS;
         end
 
         DIV_ABS: begin
@@ -291,14 +295,14 @@ module cty_regress_seq
           ctrl.q_sel   = Q_MC;
           ctrl.add_sub = sign_n;
           ctrl.y_load  = 1'b1;
-          state_base   = DIV_LOAD;
+          state_d      = DIV_LOAD;
         end
 
         DIV_LOAD: begin
           ctrl.p_sel         = P_X;
           ctrl.mc_load_full  = 1'b1;
           ctrl.mp_load_const = 1'b1;
-          state_base         = DIV_PRESHIFT;
+          state_d            = DIV_PRESHIFT;
         end
 
         // Double the divisor in x and mc together
@@ -308,7 +312,7 @@ module cty_regress_seq
           ctrl.x_load       = 1'b1;
           ctrl.mc_load_full = 1'b1;
           count_clear       = count_q == COUNT_W'(DIVISOR_SHIFT - 1);
-          if (count_clear) state_base = DIV_CHECK;
+          if (count_clear) state_d = DIV_CHECK;
         end
 
         DIV_CHECK: begin
@@ -318,7 +322,7 @@ module cty_regress_seq
           ctrl.p_top_zero = 1'b1;
           ctrl.q_top_zero = 1'b1;
           check_divisor   = 1'b1;
-          state_base      = DIV_SHIFT;
+          state_d         = DIV_SHIFT;
         end
 
         DIV_SHIFT: begin
@@ -326,7 +330,7 @@ module cty_regress_seq
           count_hold    = 1'b1;
           ctrl.top_load = 1'b1;
           ctrl.y_shift  = 1'b1;
-          state_base    = DIV_SUB;
+          state_d       = DIV_SUB;
         end
 
         DIV_SUB: begin
@@ -338,7 +342,7 @@ module cty_regress_seq
           ctrl.y_commit    = 1'b1;
           ctrl.mp_quotient = 1'b1;
           count_clear      = count_q == COUNT_W'(QUOTIENT_W - 1);
-          state_base       = count_clear ? DIV_ROUND : DIV_SHIFT;
+          state_d          = count_clear ? DIV_ROUND : DIV_SHIFT;
         end
 
         DIV_ROUND: begin
@@ -346,19 +350,19 @@ module cty_regress_seq
           ctrl.add_round  = 1'b1;
           ctrl.rate_round = 1'b1;
           check_rate      = 1'b1;
-          state_base      = DIV_SIGN;
+          state_d         = DIV_SIGN;
         end
 
         DIV_SIGN: begin
           ctrl.q_sel     = Q_RATE;
           ctrl.add_sub   = sign_n;
           ctrl.rate_sign = 1'b1;
-          state_base     = INT_LOAD;
+          state_d        = INT_LOAD;
         end
 
         RATE_KEEP: begin
           ctrl.rate_keep = 1'b1;
-          state_base = INT_LOAD;
+          state_d        = INT_LOAD;
         end
 
         // Intercept a = (Sy * 2^27 - b * S1) / n, kept as |a| in 2^-16 tick
@@ -368,25 +372,25 @@ module cty_regress_seq
           ctrl.mp_load_const = 1'b1;
           ctrl.mp_const      = SY_SCALE;
           ctrl.y_clear       = 1'b1;
-          state_base         = INT_MUL_SY;
+          state_d            = INT_MUL_SY;
         end
 
         INT_MUL_SY: begin
           ctrl.step_y = 1'b1;
           step_last   = count_q == COUNT_W'(RESIDUAL_LSB);
-          if (step_last) state_base = INT_LOAD_RATE;
+          if (step_last) state_d = INT_LOAD_RATE;
         end
 
         INT_LOAD_RATE: begin
           ctrl.q_sel        = Q_RATE;
           ctrl.mp_load_full = 1'b1;
-          state_base        = INT_LOAD_S1;
+          state_d           = INT_LOAD_S1;
         end
 
         INT_LOAD_S1: begin
           ctrl.q_sel        = Q_S1;
           ctrl.mc_load_full = 1'b1;
-          state_base        = INT_MUL;
+          state_d           = INT_MUL;
         end
 
         INT_MUL: begin
@@ -394,7 +398,7 @@ module cty_regress_seq
           step_signed = 1'b1;
           step_neg    = 1'b1;
           step_last   = count_q == COUNT_W'(RATE_W - 1);
-          if (step_last) state_base = INT_COPY;
+          if (step_last) state_d = INT_COPY;
         end
 
         INT_COPY: begin
@@ -402,7 +406,7 @@ module cty_regress_seq
           ctrl.mc_load_full = 1'b1;
           ctrl.sign_a_load  = 1'b1;
           ctrl.y_clear      = 1'b1;
-          state_base        = INT_ABS;
+          state_d           = INT_ABS;
         end
 
         INT_ABS: begin
@@ -411,7 +415,7 @@ module cty_regress_seq
           ctrl.add_sub       = sign_a;
           ctrl.y_load_masked = 1'b1;
           ctrl.divide_clear  = 1'b1;
-          state_base         = INT_DIV;
+          state_d            = INT_DIV;
         end
 
         INT_DIV: begin
@@ -421,9 +425,9 @@ module cty_regress_seq
             if (!refit_q && (points_q >= POINTS_W'(4))) begin
               slot_clear       = 1'b1;
               ctrl.worst_clear = 1'b1;
-              state_base       = RES_COPY;
+              state_d          = RES_COPY;
             end else begin
-              state_base = TGT_APPLY;
+              state_d = TGT_APPLY;
             end
           end
         end
@@ -434,10 +438,10 @@ module cty_regress_seq
           ctrl.mc_load_full = 1'b1;
           ctrl.x_clear      = 1'b1;
           if (!included) begin
-            slot_inc_base = 1'b1;
-            state_base = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? RES_DECIDE : RES_COPY;
+            slot_inc = 1'b1;
+            state_d  = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? RES_DECIDE : RES_COPY;
           end else begin
-            state_base = RES_OFFSET;
+            state_d = RES_OFFSET;
           end
         end
 
@@ -446,7 +450,7 @@ module cty_regress_seq
           ctrl.q_sel   = Q_MC;
           ctrl.add_sub = !sign_a;
           ctrl.x_load  = 1'b1;
-          state_base   = RES_DY;
+          state_d      = RES_DY;
         end
 
         RES_DY: begin
@@ -456,13 +460,13 @@ module cty_regress_seq
           ctrl.mc_load_offset = 1'b1;
           ctrl.mp_load_const  = 1'b1;
           ctrl.mp_const       = OFFSET_SCALE;
-          state_base          = RES_MUL_DY;
+          state_d             = RES_MUL_DY;
         end
 
         RES_MUL_DY: begin
           ctrl.step_x = 1'b1;
           step_last   = count_q == COUNT_W'(OFFSET_STEPS - 1);
-          if (step_last) state_base = RES_COPY_X;
+          if (step_last) state_d = RES_COPY_X;
         end
 
         RES_COPY_X: begin
@@ -471,19 +475,19 @@ module cty_regress_seq
           ctrl.x_clear       = 1'b1;
           ctrl.mp_load_const = 1'b1;
           ctrl.mp_const      = RESIDUAL_SCALE;
-          state_base         = RES_SCALE;
+          state_d            = RES_SCALE;
         end
 
         RES_SCALE: begin
           ctrl.step_x = 1'b1;
           step_last   = count_q == COUNT_W'(SCALE_STEPS - 1);
-          if (step_last) state_base = RES_LOAD_RATE;
+          if (step_last) state_d = RES_LOAD_RATE;
         end
 
         RES_LOAD_RATE: begin
           ctrl.q_sel        = Q_RATE;
           ctrl.mp_load_full = 1'b1;
-          state_base        = RES_DX;
+          state_d           = RES_DX;
         end
 
         RES_DX: begin
@@ -491,7 +495,7 @@ module cty_regress_seq
           ctrl.q_sel         = Q_REF_XMOD;
           ctrl.add_sub       = 1'b1;
           ctrl.mc_load_delta = 1'b1;
-          state_base         = RES_MUL_DX;
+          state_d            = RES_MUL_DX;
         end
 
         RES_MUL_DX: begin
@@ -499,29 +503,29 @@ module cty_regress_seq
           step_signed = 1'b1;
           step_neg    = 1'b1;
           step_last   = count_q == COUNT_W'(RATE_W - 1);
-          if (step_last) state_base = RES_EVAL;
+          if (step_last) state_d = RES_EVAL;
         end
 
         RES_EVAL: begin
           ctrl.worst_update = residual_worse;
-          slot_inc_base     = 1'b1;
-          state_base        = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? RES_DECIDE : RES_COPY;
+          slot_inc          = 1'b1;
+          state_d           = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? RES_DECIDE : RES_COPY;
         end
 
         // Reject the worst point once, holding the newest aside as a suspect
         RES_DECIDE: begin
-          state_base = TGT_APPLY;
+          state_d = TGT_APPLY;
           if (suspect && outlier && outlier_newest) begin
             pair_keep = 1'b1;
-            refit_d = 1'b1;
-            state_base = START;
+            refit_d   = 1'b1;
+            state_d   = START;
           end else begin
             suspect_drop = suspect;
             if (outlier) begin
               suspect_hold = outlier_newest;
-              worst_drop = !outlier_newest;
-              refit_d = 1'b1;
-              state_base = START;
+              worst_drop   = !outlier_newest;
+              refit_d      = 1'b1;
+              state_d      = START;
             end
           end
         end
@@ -531,13 +535,13 @@ module cty_regress_seq
           ctrl.p_sel      = P_APPLY;
           ctrl.q_sel      = Q_DELAY;
           ctrl.apply_load = 1'b1;
-          state_base      = TGT_LOAD_RATE;
+          state_d         = TGT_LOAD_RATE;
         end
 
         TGT_LOAD_RATE: begin
           ctrl.q_sel        = Q_RATE;
           ctrl.mp_load_full = 1'b1;
-          state_base        = TGT_DELTA;
+          state_d           = TGT_DELTA;
         end
 
         TGT_DELTA: begin
@@ -546,34 +550,34 @@ module cty_regress_seq
           ctrl.add_sub      = 1'b1;
           ctrl.mc_load_full = 1'b1;
           ctrl.x_clear      = 1'b1;
-          state_base        = TGT_MUL;
+          state_d           = TGT_MUL;
         end
 
         TGT_MUL: begin
           ctrl.step_right = 1'b1;
           step_signed = 1'b1;
           step_last = count_q == COUNT_W'(RATE_STEPS - 1);
-          if (step_last) state_base = TGT_ADD_DELTA;
+          if (step_last) state_d = TGT_ADD_DELTA;
         end
 
         TGT_ADD_DELTA: begin
           ctrl.p_sel  = P_X;
           ctrl.q_sel  = Q_MC;
           ctrl.x_load = 1'b1;
-          state_base  = TGT_ADD_TIME;
+          state_d     = TGT_ADD_TIME;
         end
 
         TGT_ADD_TIME: begin
           ctrl.p_sel  = P_X;
           ctrl.q_sel  = Q_REF_T;
           ctrl.x_load = 1'b1;
-          state_base  = TGT_COPY_A;
+          state_d     = TGT_COPY_A;
         end
 
         TGT_COPY_A: begin
           ctrl.p_sel        = P_Y;
           ctrl.mc_load_full = 1'b1;
-          state_base        = TGT_ADD_A;
+          state_d           = TGT_ADD_A;
         end
 
         TGT_ADD_A: begin
@@ -581,17 +585,17 @@ module cty_regress_seq
           ctrl.q_sel   = Q_MC;
           ctrl.add_sub = sign_a;
           ctrl.x_load  = 1'b1;
-          state_base   = DELIVER;
+          state_d      = DELIVER;
         end
 
         DELIVER: begin
           ctrl.last_rate_load = points_q >= POINTS_W'(2);
-          state_base          = IDLE;
+          state_d             = IDLE;
         end
 
-        DROP: state_base = IDLE;
+        DROP: state_d = IDLE;
 
-        default: state_base = IDLE;
+        default: state_d = IDLE;
       endcase
 
       // Route a multiply step through the shared adder
@@ -601,32 +605,40 @@ module cty_regress_seq
         ctrl.add_sub = step_neg ^ (step_signed && step_last);
         count_clear  = step_last;
       end
+
+      // Leave the entry that failed its check in the step before
+      if (entry_drop) begin
+        slot_inc = 1'b1;
+        state_d  = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
+      end
+      if (fit_drop) state_d = DROP;
     end
   end
 
-  // Apply the range checks. They sit apart from the step logic, which also
-  // drives the adder, to avoid a false combinational loop.
-  always_comb begin
-    state_d    = state_base;
-    slot_inc   = slot_inc_base;
-    entry_drop = 1'b0;
-    offset_flush = check_far && offset_far;
-    if ((check_dx && dx_wide) || (check_age && sum_negative) || (check_dy && dy_wide)) begin
-      entry_drop = 1'b1;
-      slot_inc   = 1'b1;
-      state_d    = (slot_q == SLOT_W'(TABLE_DEPTH - 1)) ? SUM_DONE : SUM_DX;
-    end
-    if ((check_divisor && !sum_negative) || (check_rate && !rate_fits)) state_d = DROP;
-  end
+  // Register the range checks and act on them one step later, so that the
+  // adder only ever reaches flops. The step that a failed check lands in
+  // runs no check of its own.
+  assign check_failed_d = !check_failed_q &&
+      ((check_dx && dx_wide) || (check_age && sum_negative) || (check_dy && dy_wide) ||
+       (check_far && offset_far) || (check_divisor && !sum_negative) ||
+       (check_rate && !rate_fits));
+
+  // Act on a failed check in the step after it
+  assign offset_flush = check_failed_q && (state_q == SUM_DX);
+  assign entry_drop = check_failed_q &&
+      ((state_q == SUM_AGE) || (state_q == SUM_DY) || (state_q == SUM_ADD_Y));
+  assign fit_drop = check_failed_q && ((state_q == DIV_SHIFT) || (state_q == DIV_SIGN));
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= IDLE;
-      refit_q <= 1'b0;
+      state_q        <= IDLE;
+      refit_q        <= 1'b0;
+      check_failed_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      refit_q <= refit_d;
+      state_q        <= state_d;
+      refit_q        <= refit_d;
+      check_failed_q <= check_failed_d;
     end
   end
 

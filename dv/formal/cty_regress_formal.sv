@@ -46,10 +46,13 @@ module cty_regress_formal
   logic [ELAPSED_W-1:0] pass_base;
   logic [ELAPSED_W-1:0] count;
   logic [ELAPSED_W-1:0] slot;
+  logic [ELAPSED_W-1:0] hold;
+  logic                 check_failed;
 
-  // Worst elapsed cycles at each step of the sequencer, one at START
+  // Worst elapsed cycles at each step of the sequencer, one at START, with
+  // one cycle held in SUM_DX after an offset jump
   localparam int unsigned SUM_SLOT = 6 + 2 * DX_W;
-  localparam int unsigned SUM_END = 2 + SUM_SLOT * TABLE_DEPTH;
+  localparam int unsigned SUM_END = 3 + SUM_SLOT * TABLE_DEPTH;
   localparam int unsigned DIV_START = SUM_END + 6 + 2 * COUNT_STEPS + 2 * S1_W;
   localparam int unsigned DIV_END = DIV_START + 4 + DIVISOR_SHIFT + 2 * QUOTIENT_W;
   localparam int unsigned INT_START = DIV_END + 2;
@@ -97,21 +100,23 @@ module cty_regress_formal
   end
 
   // Bound the elapsed cycles by the position of the sequencer
-  assign pass_base = u_regress.u_seq.refit_q ? ELAPSED_W'(RES_END) : '0;
-  assign count     = ELAPSED_W'(u_regress.u_seq.count_q);
-  assign slot      = ELAPSED_W'(u_regress.u_seq.slot_q);
+  assign pass_base    = u_regress.u_seq.refit_q ? ELAPSED_W'(RES_END) : '0;
+  assign count        = ELAPSED_W'(u_regress.u_seq.count_q);
+  assign slot         = ELAPSED_W'(u_regress.u_seq.slot_q);
+  assign check_failed = u_regress.u_seq.check_failed_q;
+  assign hold         = ELAPSED_W'(check_failed);
 
   always_comb begin
     case (u_regress.u_seq.state_q)
       START:         worst = pass_base + 1;
-      SUM_DX:        worst = pass_base + 2 + SUM_SLOT * slot;
-      SUM_AGE:       worst = pass_base + 3 + SUM_SLOT * slot;
-      SUM_DY:        worst = pass_base + 4 + SUM_SLOT * slot;
-      SUM_ADD_Y:     worst = pass_base + 5 + SUM_SLOT * slot;
-      SUM_ADD_X:     worst = pass_base + 6 + SUM_SLOT * slot;
-      SUM_MUL_XY:    worst = pass_base + 7 + SUM_SLOT * slot + count;
-      SUM_RELOAD:    worst = pass_base + 7 + DX_W + SUM_SLOT * slot;
-      SUM_MUL_XX:    worst = pass_base + 8 + DX_W + SUM_SLOT * slot + count;
+      SUM_DX:        worst = pass_base + 3 + SUM_SLOT * slot - hold;
+      SUM_AGE:       worst = pass_base + 4 + SUM_SLOT * slot;
+      SUM_DY:        worst = pass_base + 5 + SUM_SLOT * slot;
+      SUM_ADD_Y:     worst = pass_base + 6 + SUM_SLOT * slot;
+      SUM_ADD_X:     worst = pass_base + 7 + SUM_SLOT * slot;
+      SUM_MUL_XY:    worst = pass_base + 8 + SUM_SLOT * slot + count;
+      SUM_RELOAD:    worst = pass_base + 8 + DX_W + SUM_SLOT * slot;
+      SUM_MUL_XX:    worst = pass_base + 9 + DX_W + SUM_SLOT * slot + count;
       SUM_DONE:      worst = pass_base + SUM_END;
       SXX_COPY:      worst = pass_base + SUM_END + 1;
       SXX_MUL:       worst = pass_base + SUM_END + 2 + count;
@@ -203,6 +208,11 @@ module cty_regress_formal
         assert (watch_epoch_q == u_regress.epoch_q);
       assert (pending_q == (u_regress.u_seq.state_q != IDLE));
       assert (count <= count_last);
+      if (check_failed)
+        assert (((u_regress.u_seq.state_q == SUM_DX) && (slot == '0) && !u_regress.u_seq.refit_q) ||
+                (u_regress.u_seq.state_q == SUM_AGE) || (u_regress.u_seq.state_q == SUM_DY) ||
+                (u_regress.u_seq.state_q == SUM_ADD_Y) || (u_regress.u_seq.state_q == DIV_SIGN) ||
+                ((u_regress.u_seq.state_q == DIV_SHIFT) && (count == '0)));
       if (pending_q) assert (elapsed_q != '0);
     end
   end
