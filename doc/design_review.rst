@@ -421,3 +421,66 @@ of the reworked block.
        the worst paths of the cty_regress netlist. make pnr has not been
        rerun.
 
+
+Release review
+--------------
+
+Before release 1.0 two specification changes were reviewed by working cases
+through the text: the relay memory's restart rule, which ends the long relay
+stall after a root restarts (S1), and the CMP_CTRL SELECT bits, which let
+software change one compare channel without a read-modify-write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - A node relays (R, 1) to (R, 100), R restarts from reset and the node
+       relays (R, 5) of the new run, so one root and number is relayed
+       twice although both integrator conditions hold.
+     - medium
+     - A sequence is a root ID and a number within one run of that root
+       since its reset, and one relay per sequence holds for each run. The
+       air model counts relays per run.
+     - test_network: the root restart tests (air model relay check)
+   * - L2
+     - In a chain R, A, B, C that relayed (R, 100) before R restarted, A
+       relays from sync 5 but B refuses 5 to 8 and relays from 9, so the
+       five-period bound holds only for the first hop. A locked follower
+       also raises PHASE_ALARM on the restarted root's time and relays only
+       after a relock.
+     - medium
+     - The specification gives the bound per hop (sync 4k + 1 at hop k)
+       and notes the relock.
+     - test_network: the root restart tests
+   * - L3
+     - A CMP_CTRL write that selects channel 0 in the cycle in which
+       channel 1 fires: the bullet says channel 1 is left alone, while the
+       table of requests that meet said its armed bit takes the written
+       value.
+     - medium
+     - The row now says that only the channels a write applies to take the
+       written value, as the RTL does.
+     - test_collisions: test_cmp_ctrl_meets_fire
+   * - L4
+     - The refusal count is not restarted by an epoch, so refusals of a
+       restarted root and two late copies after a second restart add up to
+       four and clear the memory, and a third late copy is relayed again.
+       The text claimed that four late copies in a row were needed.
+     - low
+     - The claim now says that the count runs across adoptions. The late
+       copies in the case break the first integrator condition, so safety
+       under the stated conditions is unchanged.
+     - reasoning only
+   * - L5
+     - Software that wrote CMP_CTRL = 0x5 (ARM0 and a reserved bit)
+       disarmed channel 1 before the change and leaves it alone after it.
+     - low
+     - The specification asks for reserved bits written as zero, and the
+       register header defines the SELECT bits.
+     - test_radio: the CMP_CTRL SELECT tests

@@ -460,8 +460,10 @@ two ticks in one cycle, the test never misses C.
   reached.
 * A write of CMPn_LO or CMPn_HI in the cycle in which channel n fires is
   applied after the reload, so the written word replaces that word of the
-  reloaded value. A CMP_CTRL write that changes the armed bit of channel n
-  in its fire cycle sets it to the written value.
+  reloaded value. A CMP_CTRL write that applies to channel n (SELECTn set,
+  or both SELECT bits clear) in its fire cycle sets the armed bit to the
+  written value. A channel that the write does not apply to fires as if
+  there were no write.
 * A step disarms both channels, so re-arm them after TIME_STEP.
 
 Flood protocol
@@ -643,6 +645,9 @@ so the first condition covers it.
 
 A root that restarts from reset begins again at sequence 1, and its new
 sequences are refused by the memory of every node that relayed a newer one.
+A sequence is therefore a root ID and a number within one run of that root
+since its reset, and one relay per sequence holds for each run. The two
+conditions above concern late copies within a run.
 A node tells such a restart from late copies by the number of refusals in a
 row. It counts the syncs that the memory refuses, and the fourth refusal in
 a row clears the memory, so the next sync of that root that the node
@@ -661,11 +666,17 @@ adoption of that root than the one in which the node committed the
 remembered relay (after a timeout, with enable cleared, or through another
 root), or when the root's sequence has advanced by 32,768 or more since
 that relay. A node that adopts a restarted root relays again at the latest
-from the fifth sync of that root that it accepts or adopts, that is within
-five sync periods when none is lost. A late copy is relayed a second time
-only if four late copies of older, increasing sequences of one root reach
-the node in a row after it adopted that root again, which the first
-condition above rules out.
+from the fifth sync of that root that it accepts or adopts, when it
+accepts no sync of another root in between. A node k hops from the root
+first hears the restarted root's sync 4(k − 1) + 1 and relays from sync
+4k + 1, so a mesh of depth D is relaying again after 4D + 1 sync periods
+when none is lost. Note that a locked follower takes the restarted root's
+network time, which starts again near zero, as a phase error, and that it
+relays only after your software has answered PHASE_ALARM with a relock (see
+"Relock and the phase alarm"). The count runs across adoptions, so a late
+copy can be relayed a second time after refusals of a restarted root and
+then of late copies add up to four, which the first condition above rules
+out for the late copies.
 
 A CCA abort retries the same frame after a new backoff. The retry is
 decided, and its backoff drawn and counted, from the cycle after the one in
@@ -768,7 +779,9 @@ Registers are 32 bits wide and are decoded by word index, from PADDR[7:2].
 An access with any of PADDR[11:8] set, or to a word not listed below, gives
 PSLVERR, reads zero and changes nothing. PADDR[1:0] are ignored. Every
 access completes without wait states. Reserved bits read as zero and
-ignore writes, and writes to read-only fields are ignored. A write to a
+ignore writes, and writes to read-only fields are ignored. Write reserved
+bits as zero, because a later field may take them over (CMP_CTRL's SELECT
+bits were reserved before). A write to a
 word sets all of its writable fields at once, so to change one field you
 write back the others as you read them.
 
@@ -1441,7 +1454,8 @@ Requests that meet
      - fire with the old value, the written word replaces its half of the
        reloaded value
    * - CMP_CTRL write and a fire
-     - armed bit takes the written value
+     - the armed bit of each channel the write applies to takes the written
+       value, and an unselected channel fires as if there were no write
    * - new point and a fit in progress
      - the point is written, the fit restarts
    * - new fit and the pending fit applying
