@@ -18,6 +18,7 @@ SEQ_MOD = 1 << 16
 NT_FRAC_BITS = 40
 APPLY_LATENCY = 4003
 POINTS_TO_PROMOTE = 8
+REFUSALS_TO_CLEAR = 4
 TABLE_DEPTH = 8
 UNIT_SHIFT = 8
 UNIT_TICKS = 1 << UNIT_SHIFT
@@ -303,6 +304,8 @@ class FloodNode:
         self.root_seq = None
         self.accepted_seq = None
         self.last_committed = None
+        self.refusals = 0
+        self.memory_clears = []
         self.lfsr = Lfsr(config.node_id)
         self.transitions = []
         self.decisions = []
@@ -518,7 +521,8 @@ class FloodNode:
             if self.relay and not self.relay.committed:
                 self.relay = None
             self.queued_relay = None
-            if frame.hop + 1 < self.cfg.hop_limit and self.relay_allowed(frame):
+            allowed = self.judge_relay(now, frame)
+            if frame.hop + 1 < self.cfg.hop_limit and allowed:
                 decision.relay_hop = frame.hop + 1
                 relay = Relay(frame.root, frame.seq, frame.hop + 1,
                               (frame.corr + (self.cfg.hop_comp << 10)) % (1 << 32),
@@ -540,6 +544,24 @@ class FloodNode:
             return True
         root, seq = self.last_committed
         return frame.root != root or seq_newer(frame.seq, seq)
+
+    def judge_relay(self, now, frame):
+        """Judge an accepted sync by the relay memory, counting the refusals in a row.
+
+        The fourth refusal in a row clears the memory, because a root that
+        restarted from reset sends sequences older than the remembered one.
+        The memory judges every accepted sync, whether or not the hop limit
+        leaves it a relay.
+        """
+        if self.relay_allowed(frame):
+            self.refusals = 0
+            return True
+        self.refusals += 1
+        if self.refusals >= REFUSALS_TO_CLEAR:
+            self.memory_clears.append((now, self.last_committed))
+            self.last_committed = None
+            self.refusals = 0
+        return False
 
     # Fit outcomes
     def fit_applied(self, now, error_ticks, points, point_id=None):
@@ -568,6 +590,7 @@ class FloodNode:
         """The node offered the first byte of a frame; only a relay is remembered."""
         if not getattr(frame, "is_root_sync", False):
             self.last_committed = (frame.root, frame.seq)
+            self.refusals = 0
         if self.relay:
             self.relay.committed = True
 

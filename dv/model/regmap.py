@@ -73,7 +73,7 @@ REGISTERS = {
         Register("CMP1_LO", 0x084, "RW", 0, 0xFFFFFFFF),
         Register("CMP1_HI", 0x088, "RW", 0, 0xFFFF),
         Register("CMP1_PERIOD", 0x08C, "RW", 0, 0xFFFFFFFF),
-        Register("CMP_CTRL", 0x090, "RW", 0, 0x3),
+        Register("CMP_CTRL", 0x090, "RW", 0, 0x3, 0xC),
         Register("PULSE_WIDTH", 0x094, "RW", 0, 0xFFFF),
         Register("LAST_HOP", 0x098, "RO", 0),
         Register("LAST_CORR", 0x09C, "RO", 0),
@@ -114,6 +114,8 @@ FIELDS = {
     "STAMP_VALID": ("STAMP_HI", 31, 1),
     "ARM0": ("CMP_CTRL", 0, 1),
     "ARM1": ("CMP_CTRL", 1, 1),
+    "SELECT0": ("CMP_CTRL", 2, 1),
+    "SELECT1": ("CMP_CTRL", 3, 1),
 }
 
 # field names where the header's name is not the field name less its register prefix

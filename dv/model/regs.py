@@ -32,7 +32,9 @@ class RegisterModel:
         """Apply a host write; returns the events a write raises (stamp pop, relock, preset)."""
         reg = REGISTERS[name]
         side = {}
-        if reg.access == "RW":
+        if name == "CMP_CTRL":
+            self.values[name] = arm_after_write(self.values[name], value)
+        elif reg.access == "RW":
             self.values[name] = value & reg.writable
             if value & reg.write_only:
                 side["relock"] = bool(name == "CTRL" and value >> FIELDS["RELOCK"][1] & 1)
@@ -63,6 +65,16 @@ class RegisterModel:
 
     def irq_line(self):
         return bool(self.irq_status & self.values["IRQ_ENABLE"])
+
+
+def arm_after_write(armed, value):
+    """ARM bits after a CMP_CTRL write of value to channels whose ARM bits were armed.
+
+    A write with neither SELECT bit set writes both ARM bits, and otherwise
+    only the ARM bits of the selected channels.
+    """
+    select = (field(value, "SELECT0") | field(value, "SELECT1") << 1) or 0x3
+    return (armed & ~select | value & select) & REGISTERS["CMP_CTRL"].writable
 
 
 def unmapped(offset):

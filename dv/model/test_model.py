@@ -7,6 +7,7 @@ from dv.model.crc import crc16, fcs_bytes, fcs_ok
 from dv.model.flood import (
     APPLY_LATENCY,
     CLASSIFY_DELAY,
+    REFUSALS_TO_CLEAR,
     RELEASE_TO_VALID,
     ROOT_SYNC_TO_VALID,
     START_UP_STEPS,
@@ -23,7 +24,8 @@ from dv.model.flood import (
     timer_expiry,
 )
 from dv.model.frames import SyncFields, Template, air_bytes, build_sync_psdu, corrupt, rx_verdict
-from dv.model.regmap import REGISTERS, check_header, field, timer_ticks, timer_units
+from dv.model.regmap import REGISTERS, check_header, field, place, timer_ticks, timer_units
+from dv.model.regs import RegisterModel, arm_after_write
 from dv.model.stampq import StampQueue
 from dv.model.timing import (
     first_edge_at_or_after,
@@ -141,6 +143,32 @@ def test_register_reset_values():
     assert REGISTERS["SLEW"].reset == 0xFFFF_000C
     assert REGISTERS["SYNC_PERIOD"].reset * 256 == 80_000_000
     assert REGISTERS["ROOT_TIMEOUT"].reset * 256 == 400_000_000
+
+
+def test_cmp_ctrl_select_writes():
+    model = RegisterModel()
+    select0, select1 = place("SELECT0", 1), place("SELECT1", 1)
+    steps = [
+        (0x3, 0x3),
+        (select0, 0x2),
+        (select1 | 0x1, 0x0),
+        (select0 | 0x3, 0x1),
+        (select1 | 0x2, 0x3),
+        (select0 | select1, 0x0),
+        (0x2, 0x2),
+        (0x1, 0x1),
+        (select1 | 0x3, 0x3),
+        (0xFFFFFFFF, 0x3),
+    ]
+    for value, armed in steps:
+        model.write("CMP_CTRL", value)
+        assert model.read("CMP_CTRL") == armed, f"write {value:#x}: ARM bits {model.read('CMP_CTRL'):#x}"
+
+    # Leave a disarmed one-shot alone when the other channel is written alone
+    assert arm_after_write(0x1, select0 | 0x1) == 0x1
+    assert arm_after_write(0x1, select1) == 0x1
+    assert arm_after_write(0x1, 0x1) == 0x1 and arm_after_write(0x1, 0x3) == 0x3
+    assert REGISTERS["CMP_CTRL"].write_only == select0 | select1
 
 
 def test_timer_units_round_up():
@@ -300,3 +328,130 @@ def test_late_copy_bound_comes_before_timeout():
             copy = node.receive_frame(latest, SyncFrame(src=2, root=1, seq=1, hop=0))
             assert copy.row == Row.SAME_SEQUENCE and copy.relay_hop is None, f"last byte {last_byte}"
     assert late_copy_bound(0) == 0
+
+
+# Relay memory restart after four refusals
+def relay_sequences(node, root, sequences, now):
+    """Feed sequences of a root one period apart and send every relay the model releases."""
+    for seq in sequences:
+        node.receive(now, SyncFrame(src=root, root=root, seq=seq, hop=0))
+        node.advance(now + APPLY_LATENCY + 400)
+        if node.relay is not None and node.relay.backoff_until is not None:
+            node.commit(node.relay)
+            node.tx_done(now + APPLY_LATENCY + 450, node.relay)
+        now += node.cfg.sync_period
+    return now
+
+
+def time_out(node, now):
+    node.advance(now + node.cfg.root_timeout + UNIT_TICKS)
+    assert node.role == Role.UNSYNCED
+    return now + node.cfg.root_timeout + 2 * UNIT_TICKS
+
+
+def restart_config():
+    return FloodConfig(node_id=0x40, sync_period=20 * UNIT_TICKS, root_timeout=47 * UNIT_TICKS)
+
+
+def test_fourth_refusal_clears_memory():
+    assert REFUSALS_TO_CLEAR == 4
+    node = FloodNode(restart_config())
+    node.enable(0)
+    now = relay_sequences(node, 0x11, range(38, 41), 1000)
+    assert node.last_committed == (0x11, 40)
+    now = time_out(node, now)
+
+    # Refuse the restarted root's sequences 1 to 4, clearing the memory at the fourth
+    for seq in range(1, 5):
+        decision = node.receive(now, SyncFrame(src=0x11, root=0x11, seq=seq, hop=0))
+        assert decision.accepted and decision.relay_hop is None, f"seq {seq}: {decision}"
+        assert node.refusals == seq % REFUSALS_TO_CLEAR, f"seq {seq}: {node.refusals} refusals"
+        expected = None if seq == 4 else (0x11, 40)
+        assert node.last_committed == expected, f"seq {seq}: memory {node.last_committed}"
+        now += node.cfg.sync_period
+    assert [memory for _, memory in node.memory_clears] == [(0x11, 40)]
+
+    # Relay the fifth sync and remember it
+    now = relay_sequences(node, 0x11, [5, 6], now)
+    assert node.decisions[-2][2].relay_hop == 1
+    assert node.last_committed == (0x11, 6)
+
+
+def test_refusal_count_restarts():
+    node = FloodNode(restart_config())
+    node.enable(0)
+    now = relay_sequences(node, 0x11, range(36, 41), 1000)
+    assert node.last_committed == (0x11, 40)
+    now = time_out(node, now)
+
+    # Count three late copies, then restart the count with a newer sequence
+    for seq in (37, 38, 39):
+        assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=seq, hop=0)).relay_hop is None
+        now += node.cfg.sync_period
+    assert node.refusals == 3
+    decision = node.receive(now, SyncFrame(src=0x11, root=0x11, seq=41, hop=0))
+    assert decision.relay_hop == 1 and node.refusals == 0
+    node.advance(now + APPLY_LATENCY + 400)
+    node.commit(node.relay)
+    node.tx_done(now + APPLY_LATENCY + 450, node.relay)
+    assert node.last_committed == (0x11, 41)
+    now = time_out(node, now + node.cfg.sync_period)
+
+    # Refuse three more copies without clearing the memory, then clear it at the fourth
+    for seq in (38, 39, 40):
+        assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=seq, hop=0)).relay_hop is None
+        now += node.cfg.sync_period
+    assert node.last_committed == (0x11, 41) and node.refusals == 3
+    assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=41, hop=0)).relay_hop is None
+    assert node.last_committed is None and node.refusals == 0
+    assert node.receive(now + 100, SyncFrame(src=0x11, root=0x11, seq=42, hop=0)).relay_hop == 1
+
+
+def test_refusal_count_restarted_by_other_root_and_commit():
+    node = FloodNode(restart_config())
+    node.enable(0)
+    now = relay_sequences(node, 0x11, range(38, 41), 1000)
+    now = time_out(node, now)
+
+    # Restart the count with an allowed sync of another root whose relay is never sent
+    for seq in (1, 2, 3):
+        node.receive(now, SyncFrame(src=0x11, root=0x11, seq=seq, hop=0))
+        now += 100
+    assert node.refusals == 3
+    decision = node.receive(now, SyncFrame(src=0x9, root=0x9, seq=500, hop=0))
+    assert decision.row == Row.ADOPT and decision.relay_hop == 1 and node.refusals == 0
+    assert node.last_committed == (0x11, 40)
+    now = time_out(node, now)
+    assert node.relay is None
+    for seq in (4, 5, 6):
+        assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=seq, hop=0)).relay_hop is None
+        now += 100
+    assert node.refusals == 3 and node.last_committed == (0x11, 40)
+
+    # Restart the count with a committed relay, which a root sync does not do
+    node.commit(Relay(0x40, 1, 0, 0, 0, None, is_root_sync=True))
+    assert node.refusals == 3
+    node.commit(Relay(0x11, 40, 1, 0, node.epoch, None))
+    assert node.refusals == 0 and node.last_committed == (0x11, 40)
+
+
+def test_refusal_count_survives_epochs():
+    node = FloodNode(restart_config())
+    node.enable(0)
+    now = relay_sequences(node, 0x11, range(38, 41), 1000)
+    now = time_out(node, now)
+    for seq in (1, 2):
+        node.receive(now, SyncFrame(src=0x11, root=0x11, seq=seq, hop=0))
+        now += 100
+
+    # Keep the count across a disable, and across a timeout after the enable
+    node.disable(now)
+    node.enable(now + 10)
+    now += 10 + START_UP_STEPS + 10
+    assert node.refusals == 2
+    assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=3, hop=0)).row == Row.ADOPT
+    now = time_out(node, now)
+    assert node.refusals == 3 and node.last_committed == (0x11, 40)
+    assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=4, hop=0)).relay_hop is None
+    assert node.last_committed is None
+    assert node.receive(now + 100, SyncFrame(src=0x11, root=0x11, seq=5, hop=0)).relay_hop == 1
