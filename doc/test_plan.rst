@@ -39,8 +39,9 @@ Benches
      - self-checks of the reference model (CRC, frames, queue, flood
        timer boundaries, the classification cycle and the TX request
        latencies, start-up staggers against the spread that the
-       specification states, relay memory, the late-copy bound against the
-       earliest timeout)
+       specification states, relay memory and its clearing at the fourth
+       refusal in a row, the late-copy bound against the earliest timeout,
+       CMP_CTRL writes with and without SELECT bits)
 
 Every node runs on its own cocotb clock, offset by up to 200 ppm and
 started at a random phase, at 1 fs resolution. The air model turns a TX SFD
@@ -242,6 +243,24 @@ Network and accuracy
        model's cycle, then adopts late copies of 2 and 3 without relaying
        them and relays 4 once, each relay offered exactly three cycles after
        its model release
+   * - test_restart_fifth_sync_relayed
+     - a node relays sequences 39 and 40 and times out, then the root
+       restarts at sequence 1: the node relays none of sequences 1 to 4
+       and relays 5 and 6, each offered exactly three cycles after its
+       model release
+   * - test_three_refusals_then_newer
+     - after three refused late copies a newer sequence is relayed and
+       starts the refusal count again, so three more late copies after a
+       second timeout are refused and no sequence is relayed twice
+   * - test_root_restart_chain
+     - a chain in which only the root is root-eligible: the root is reset
+       after the first follower relayed 16 or more sequences and kept
+       disabled for ROOT_TIMEOUT after the reset. The restarted root begins
+       at sequence 1, the first follower relays from sequence 5 within the
+       period of the fifth sync, the second follower is back in sync with a
+       growing table and relays from its own fifth accepted sync
+       (sequence 9), and the air model counts relays of one sequence
+       before and after the restart apart
    * - test_cold_start_shared_low_bits
      - IDs 0x0101, 0x0201 and 0x0301 draw different start-up staggers, the
        first sync is offered exactly two cycles after the model's election,
@@ -269,6 +288,12 @@ Requests that meet, interrupts and resets
      - relock one cycle before, in and after the apply cycle
    * - test_compare_write_meets_fire, test_cmp_ctrl_meets_fire
      - compare value and CMP_CTRL writes in the fire cycle
+   * - test_cmp_ctrl_select
+     - a SELECT0 write after a one-shot channel 1 fired leaves it
+       disarmed, SELECT1 writes arm and disarm channel 1 while channel 0
+       fires on time, both SELECT bits disarm both, a SELECT1 write in
+       channel 0's one-shot fire cycle leaves the fire to disarm it, and
+       writes without SELECT set both ARM bits as before
    * - test_pop_meets_full_allocation
      - a pop around an allocation into a full queue
    * - test_point_during_fit, test_fit_meets_apply

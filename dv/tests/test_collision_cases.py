@@ -13,7 +13,7 @@ import cocotb  # noqa: E402
 
 from dv.model.flood import APPLY_LATENCY, NT_FRAC_BITS, UNIT_TICKS, compare_fires, draw_sequence  # noqa: E402
 from dv.model.frames import SyncFields, Template, air_bytes, with_fcs  # noqa: E402
-from dv.model.regmap import IRQ, REGISTERS, field, irq_mask  # noqa: E402
+from dv.model.regmap import IRQ, REGISTERS, field, irq_mask, place  # noqa: E402
 from dv.model.timing import AIR_MASK, LOCAL_MASK, rx_stamp, tx_stamp  # noqa: E402
 from dv.tb.env import AttemptPlan, TsuEnv  # noqa: E402
 
@@ -894,3 +894,101 @@ async def test_compare_period_and_pulse(dut):
     assert await node.read("CMP_CTRL") == 0, "one-shot channel 1 still armed"
     assert await node.read("CMP1_LO") == compare & 0xFFFFFFFF, "one-shot value reloaded"
     assert not probe.high("pulse", fire - 5, fire + 8), "channel 1 drove the pulse"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_cmp_ctrl_select(dut):
+    """A CMP_CTRL write with a SELECT bit changes only the selected channel, one with none sets both."""
+    env, node, probe = await start_env(dut, 217, ppm=-41.0)
+    snap = await plain_timebase(node)
+    width = 3
+    period = 250
+    select0, select1 = place("SELECT0", 1), place("SELECT1", 1)
+    cmp1 = irq_mask("CMP1")
+    await node.write("PULSE_WIDTH", width)
+
+    def fires(first, since, until):
+        """Fire edges of a periodic channel 0 started at first, after since and up to until."""
+        edges = []
+        for k in range(1 << 16):
+            edge = node.edge_of_local(first + k * period, snap)
+            if edge > until:
+                return edges
+            if edge > since:
+                edges.append(edge)
+        raise AssertionError("fire window too long")
+
+    # Arm a periodic channel 0 and a one-shot channel 1 with one write, and let channel 1 fire
+    start = node.local_at(node.last_edge() + 400, snap)
+    one_shot = start + 2 * period + 100
+    await arm_channel(node, 0, start, period)
+    await arm_channel(node, 1, one_shot, 0, arm=3)
+    await node.wait_edge(node.edge_of_local(one_shot, snap) + 10)
+    armed = await node.read("CMP_CTRL")
+    assert armed == 1, f"CMP_CTRL {armed} after the one-shot fire, expected ARM0 only"
+    assert await node.read("IRQ_STATUS") & cmp1, "channel 1 did not fire"
+    await clear_irq(node, cmp1)
+
+    # Write channel 0 alone, so the one-shot that fired stays disarmed
+    await node.write("CMP_CTRL", select0 | 1)
+    await node.cycles(20)
+    armed = await node.read("CMP_CTRL")
+    dut._log.info("SELECT0 write after the one-shot fire: CMP_CTRL %d", armed)
+    assert armed == 1, f"CMP_CTRL {armed} after a SELECT0 write, expected ARM0 only"
+    assert not await node.read("IRQ_STATUS") & cmp1, "the SELECT0 write armed channel 1 again"
+
+    # Arm channel 1 alone, then disarm it alone while channel 0 runs
+    later = node.local_at(node.last_edge() + 3 * period, snap)
+    await arm_channel(node, 1, later, 0)
+    mark = node.last_edge()
+    await node.write("CMP_CTRL", select1 | 2)
+    armed = await node.read("CMP_CTRL")
+    assert armed == 3, f"CMP_CTRL {armed} after a SELECT1 arm write, expected both armed"
+    await node.write("CMP_CTRL", select1)
+    armed = await node.read("CMP_CTRL")
+    assert armed == 1, f"CMP_CTRL {armed} after a SELECT1 disarm write, expected ARM0 only"
+    end = node.edge_of_local(later, snap) + period
+    await node.wait_edge(end + 10)
+    assert not await node.read("IRQ_STATUS") & cmp1, "channel 1 fired after the SELECT1 disarm write"
+    expected = [edge + 1 for edge in fires(start, mark, end)]
+    rises = [edge for edge in probe.rises("pulse", since=mark + 1) if edge <= end + 1]
+    dut._log.info("channel 0 pulses while channel 1 was written alone: %s", rises)
+    assert expected and rises == expected, f"pulse rises {rises}, channel 0 fires expected at {expected}"
+
+    # Disarm both with both SELECT bits
+    await node.write("CMP_CTRL", select0 | select1)
+    armed = await node.read("CMP_CTRL")
+    assert armed == 0, f"CMP_CTRL {armed} after a write selecting both, expected none armed"
+
+    # Arm channel 1 alone in the fire cycle of a one-shot channel 0, which the fire still disarms
+    compare = node.local_at(node.last_edge() + 400, snap)
+    await arm_channel(node, 1, compare + (1 << 40), 0)
+    await arm_channel(node, 0, compare, 0, arm=select0 | 1)
+    fire = node.edge_of_local(compare, snap)
+    await access_at(node, fire, "CMP_CTRL", write=True, data=select1 | 2)
+    await node.wait_edge(fire + 20)
+    armed = await node.read("CMP_CTRL")
+    high = probe.high("pulse", fire - 5, fire + 15)
+    dut._log.info("SELECT1 write in channel 0's fire cycle: CMP_CTRL %d, pulse high at %s (fire %d)",
+                  armed, high, fire)
+    assert armed == 2, f"CMP_CTRL {armed}, expected ARM1 only after channel 0's one-shot fire"
+    assert high == list(range(fire + 1, fire + width + 1)), f"pulse high at {high}, one fire expected at {fire}"
+
+    # Write both ARM bits without SELECT, which arms the fired one-shot again so it fires at once
+    write = node.last_edge() + 10
+    await access_at(node, write, "CMP_CTRL", write=True, data=3)
+    await node.wait_edge(write + 20)
+    armed = await node.read("CMP_CTRL")
+    rises = probe.rises("pulse", since=write - 5)
+    dut._log.info("write of 3 without SELECT: CMP_CTRL %d, pulse rises %s (write %d)", armed, rises, write)
+    assert rises == [write + 2], f"pulse rises {rises}, a fire expected in the cycle after the write {write}"
+    assert armed == 2, f"CMP_CTRL {armed}, expected ARM1 only after the one-shot fired again"
+
+    # Write 1 without SELECT, which sets ARM0 and clears ARM1
+    write = node.last_edge() + 10
+    await access_at(node, write, "CMP_CTRL", write=True, data=1)
+    await node.wait_edge(write + 20)
+    armed = await node.read("CMP_CTRL")
+    rises = probe.rises("pulse", since=write - 5)
+    assert rises == [write + 2], f"pulse rises {rises}, a fire expected in the cycle after the write {write}"
+    assert armed == 0, f"CMP_CTRL {armed} after a write of 1 without SELECT, expected none armed"

@@ -1537,6 +1537,107 @@ async def test_root_reboot_and_merge(dut):
     report_coverage(dut)
 
 
+def relays_of(env, configs, index, root_id, after_fs=None, before_fs=None):
+    """Sequences of root_id relayed by a node, with the SFD after after_fs and before before_fs."""
+    return [fields.seq for frame, fields in sync_frames(env, configs, tx=index)
+            if fields.hop > 0 and fields.root == root_id
+            and (after_fs is None or frame.sfd_fs > after_fs)
+            and (before_fs is None or frame.sfd_fs < before_fs)]
+
+
+async def wait_relay(env, configs, index, root_id, after_fs, limit, what):
+    """Wait up to limit cycles for a relay of root_id by a node after after_fs; returns the sequences."""
+    node = env.nodes[index]
+    waited = 0
+    while not relays_of(env, configs, index, root_id, after_fs):
+        roots = [fields.seq for frame, fields in sync_frames(env, configs)
+                 if fields.hop == 0 and fields.root == root_id and frame.sfd_fs > after_fs]
+        assert waited < limit, f"node {index}: {what} not seen in {limit} cycles, root syncs {roots}"
+        await node.cycles(500)
+        waited += 500
+    return relays_of(env, configs, index, root_id, after_fs)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_root_restart_chain(dut):
+    """A root that restarts from reset is relayed again from its fifth sync, and hop 2 follows it again."""
+    env = await start_env(dut, 131, [15.0, -72.0, 88.0],
+                          watchdog_cycles=6 * ROOT_TIMEOUT + 50 * SYNC_PERIOD)
+    configs = [flood_config(0x0005, eligible=True), flood_config(0x0021), flood_config(0x0032)]
+    root_id = configs[0].node_id
+    line(env, 3)
+    await configure_all(env, configs, irq_enable=irq_mask("PHASE_ALARM"))
+    hosts = [PhaseAlarmHost(node).start() for node in env.nodes]
+    await enable_all(env, configs)
+
+    # Run until A has relayed a good number of sequences, then reset R after A's next relay
+    await wait_for(env.nodes[2], lambda s: s.locked and s.in_sync, ROOT_TIMEOUT + 10 * SYNC_PERIOD,
+                   step=2000, what="lock at hop 2")
+    while len(relays_of(env, configs, 1, root_id)) < 16:
+        await env.air.wait_frame(tx=1, timeout_cycles=2 * SYNC_PERIOD)
+    await env.air.wait_frame(tx=1, timeout_cycles=2 * SYNC_PERIOD)
+    before = relays_of(env, configs, 1, root_id)
+    last_before = before[-1]
+    dut._log.info("node 1 relayed %d sequences, up to %d; resetting the root", len(before), last_before)
+    restart_fs = env.nodes[0].edge_time(env.nodes[0].last_edge())
+    await env.nodes[0].reset(cycles=ROOT_TIMEOUT)
+    assert env.air.root_restarts.get(root_id) == 1, env.air.root_restarts
+
+    # Keep R disabled for ROOT_TIMEOUT units after the reset, then bring it back
+    await env.nodes[0].cycles(ROOT_TIMEOUT + 2 * UNIT_TICKS)
+    for i in (1, 2):
+        current = await status(env.nodes[i])
+        assert current.role == Role.UNSYNCED, f"node {i} did not time out while the root was down: {current}"
+    await configure(env.nodes[0], configs[0], irq_enable=irq_mask("PHASE_ALARM"))
+    enable_edge = env.nodes[0].last_edge()
+    await env.nodes[0].enable(root_eligible=True)
+    enable_fs = env.nodes[0].edge_time(enable_edge)
+
+    # Check that A relays none of sequences 1 to 4 and relays sequence 5
+    limit = ROOT_TIMEOUT + BACKOFF_WINDOW + 7 * SYNC_PERIOD
+    after = await wait_relay(env, configs, 1, root_id, enable_fs, limit,
+                             "a relay of the restarted root by node 1")
+    sent = sync_frames(env, configs, tx=0, since_edge=enable_edge)
+    roots = [fields.seq for _, fields in sent if fields.hop == 0]
+    dut._log.info("root syncs after the restart %s, node 1 relays %s", roots, after)
+    assert roots[:1] == [1], f"the restarted root began at sequence {roots[:1]}"
+    assert after[0] == 5, f"node 1 relayed sequence {after[0]} first after the restart, expected 5"
+    fifth = [frame for frame, fields in sent if fields.hop == 0 and fields.seq == 5]
+    sixth = [frame for frame, fields in sent if fields.hop == 0 and fields.seq == 6]
+    first = [frame for frame, fields in sync_frames(env, configs, tx=1)
+             if fields.hop > 0 and fields.seq == 5 and frame.sfd_fs > enable_fs][0]
+    assert fifth and first.sfd_fs > fifth[0].sfd_fs and (not sixth or first.sfd_fs < sixth[0].sfd_fs), (
+        "node 1 relayed sequence 5 outside the period of the fifth sync")
+
+    # Check that B regains sync and relays from its own fifth accepted sync, sequence 9
+    await wait_for(env.nodes[2], lambda s: s.role == Role.FOLLOWER and s.root == root_id and s.locked
+                   and s.in_sync, 8 * SYNC_PERIOD, step=1000, what="hop 2 in sync with the restarted root")
+    relayed_b = await wait_relay(env, configs, 2, root_id, enable_fs, 8 * SYNC_PERIOD,
+                                 "a relay of the restarted root by node 2")
+    dut._log.info("node 2 relays after the restart %s, %d relocks", relayed_b, hosts[2].relocks)
+    assert relayed_b[0] == 9, f"node 2 relayed sequence {relayed_b[0]} first, expected 9"
+    await wait_ticks(env, 3 * SYNC_PERIOD)
+    current = await status(env.nodes[2])
+    assert current.hop == 2 and current.points >= 4, f"node 2 fits did not resume: {current}"
+    snaps = await snapshot_pairs(env, 0, 2, 8, 400)
+    worst = max(abs(e) for e in compare_snapshots(*snaps))
+    dut._log.info("hop 2 worst error %.2f ns after the restart, table %d points", worst, current.points)
+    assert worst < 2 * HOP_FOUR_NS, f"hop 2 error {worst:.1f} ns after the restart"
+
+    # Check the one-relay rule per restart, with sequences relayed before and after the reset
+    final = relays_of(env, configs, 1, root_id, enable_fs)
+    assert max(final) < last_before, f"run too long for the restart count of the air model: {final}"
+    both = sorted(set(before) & set(final))
+    assert both, "no sequence relayed both before and after the restart"
+    for seq in both:
+        assert (1, root_id, seq, 0) in env.air.relays and (1, root_id, seq, 1) in env.air.relays, (
+            f"air model did not count sequence {seq} per restart")
+    assert not set(range(1, 5)) & set(final), f"node 1 relayed {final} after the restart"
+    check_one_relay_per_sequence(env, configs, restarts=[restart_fs])
+    await replay_counters(env, configs, dut._log, enabled={0: enable_edge})
+    report_coverage(dut)
+
+
 @cocotb.test(**TIMEOUT)
 async def test_back_to_back_syncs(dut):
     """Frames closer than the fit latency: only the newest fit applies, at its own instant."""
@@ -2010,6 +2111,115 @@ async def test_late_copy_after_timeout(dut):
     sent = [decode(frame, template).seq for frame in node.radio.frames]
     dut._log.info("relayed sequences: %s", sent)
     assert sent == [2, 3, 4], f"relayed sequences {sent}"
+    follower.stop()
+    follower.check(findings, kinds=("relay",))
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+async def relay_and_time_out(target, root, sequences):
+    """Feed sequences one period apart, then wait for the timeout to unsynced; returns the relays sent."""
+    node = target.node
+    template = template_for(target.model.cfg.node_id)
+    root.seq = sequences[0] - 1
+    for _ in sequences:
+        await target.deliver(root)
+        await node.cycles(SYNC_PERIOD)
+    timeout = target.map.edge(target.model.deadline())
+    await node.wait_edge(timeout + 40)
+    current = await target.check_status("after the root timeout")
+    assert current.role == Role.UNSYNCED, f"{current}"
+    return [decode(frame, template).seq for frame in node.radio.frames]
+
+
+async def deliver_each(target, root, sequences, relayed):
+    """Deliver sequences one period apart and check each decision's relay against relayed."""
+    for seq in sequences:
+        _, _, decision = await target.deliver(root, seq=seq)
+        assert decision.accepted, f"seq {seq}: model {decision}"
+        wanted = 1 if seq in relayed else None
+        assert decision.relay_hop == wanted, f"seq {seq}: model relay hop {decision.relay_hop}, test expects {wanted}"
+        await target.node.cycles(SYNC_PERIOD)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_restart_fifth_sync_relayed(dut):
+    """After a relay of sequence 40 and a timeout, a root that restarts at 1 is relayed from sequence 5."""
+    env, cfg, node, mapping = await directed_setup(dut, 181, ppm=63.0, irq_names=())
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    follower = TxFollower(target)
+    root = VirtualRoot(env, 0x0011, address=0x0111)
+    template = template_for(cfg.node_id)
+
+    # Relay sequences 39 and 40, then time out
+    sent = await relay_and_time_out(target, root, [38, 39, 40])
+    assert sent == [39, 40], f"relayed sequences {sent}"
+    assert target.model.last_committed == (root.root_id, 40), target.model.last_committed
+
+    # Refuse sequences 1 to 4 of the restarted root
+    env.air.root_restarted(root.root_id)
+    await deliver_each(target, root, [1, 2, 3, 4], relayed=())
+    current = await target.check_status("after four refused syncs")
+    assert current.locked and current.in_sync, f"{current}"
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences after four refused syncs: %s", sent)
+    assert sent == [39, 40], f"relayed sequences {sent}, none of 1 to 4 may be relayed"
+    assert [memory for _, memory in target.model.memory_clears] == [(root.root_id, 40)]
+
+    # Relay sequence 5 and the next one
+    await deliver_each(target, root, [5, 6], relayed=(5, 6))
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences: %s", sent)
+    assert sent == [39, 40, 5, 6], f"relayed sequences {sent}, sequence 5 is the first after the restart"
+    follower.stop()
+    follower.check(findings, kinds=("relay",))
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_three_refusals_then_newer(dut):
+    """Three refused late copies and a newer sequence restart the refusal count, so no copy is relayed twice."""
+    env, cfg, node, mapping = await directed_setup(dut, 183, ppm=-117.0, irq_names=())
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    follower = TxFollower(target)
+    root = VirtualRoot(env, 0x0011, address=0x0111)
+    template = template_for(cfg.node_id)
+
+    # Relay sequences 39 and 40, then time out
+    sent = await relay_and_time_out(target, root, [38, 39, 40])
+    assert sent == [39, 40], f"relayed sequences {sent}"
+
+    # Refuse late copies of 37 to 39, then relay the newer sequence 41
+    await deliver_each(target, root, [37, 38, 39, 41], relayed=(41,))
+    assert target.model.last_committed == (root.root_id, 41), target.model.last_committed
+    assert target.model.refusals == 0 and not target.model.memory_clears
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    assert sent == [39, 40, 41], f"relayed sequences {sent}"
+
+    # Time out again and refuse copies of 38 to 40, each relayed before
+    timeout = mapping.edge(target.model.deadline())
+    await node.wait_edge(timeout + 40)
+    current = await target.check_status("after the second timeout")
+    assert current.role == Role.UNSYNCED, f"{current}"
+    await deliver_each(target, root, [38, 39, 40], relayed=())
+    assert target.model.refusals == 3 and target.model.last_committed == (root.root_id, 41)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences after the second timeout: %s", sent)
+    assert Counter(sent).most_common(1)[0][1] == 1, f"relayed sequences {sent}, a copy was relayed twice"
+    assert sent == [39, 40, 41], f"relayed sequences {sent}"
+
+    # Relay the next newer sequence once
+    await deliver_each(target, root, [42], relayed=(42,))
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences: %s", sent)
+    assert sent == [39, 40, 41, 42], f"relayed sequences {sent}"
     follower.stop()
     follower.check(findings, kinds=("relay",))
     await target.check_counters("end")
