@@ -1610,15 +1610,19 @@ async def test_root_restart_chain(dut):
         "node 1 relayed sequence 5 outside the period of the fifth sync")
 
     # Check that B regains sync and relays from its own fifth accepted sync, sequence 9
+    # Wait past the alarm of B's first fit, since B keeps its old lock until then
     await wait_for(env.nodes[2], lambda s: s.role == Role.FOLLOWER and s.root == root_id and s.locked
-                   and s.in_sync, 8 * SYNC_PERIOD, step=1000, what="hop 2 in sync with the restarted root")
+                   and s.in_sync and hosts[2].relocks > 0, 8 * SYNC_PERIOD, step=1000,
+                   what="hop 2 relocked and in sync with the restarted root")
+    assert hosts[1].relocks > 0, "node 1 never raised PHASE_ALARM for the restarted root"
     relayed_b = await wait_relay(env, configs, 2, root_id, enable_fs, 8 * SYNC_PERIOD,
                                  "a relay of the restarted root by node 2")
     dut._log.info("node 2 relays after the restart %s, %d relocks", relayed_b, hosts[2].relocks)
     assert relayed_b[0] == 9, f"node 2 relayed sequence {relayed_b[0]} first, expected 9"
     await wait_ticks(env, 3 * SYNC_PERIOD)
     current = await status(env.nodes[2])
-    assert current.hop == 2 and current.points >= 4, f"node 2 fits did not resume: {current}"
+    assert (current.role, current.root, current.hop) == (Role.FOLLOWER, root_id, 2), f"node 2: {current}"
+    assert current.locked and current.in_sync and current.points >= 4, f"node 2 fits did not resume: {current}"
     snaps = await snapshot_pairs(env, 0, 2, 8, 400)
     worst = max(abs(e) for e in compare_snapshots(*snaps))
     dut._log.info("hop 2 worst error %.2f ns after the restart, table %d points", worst, current.points)
