@@ -1537,12 +1537,11 @@ async def test_root_reboot_and_merge(dut):
     report_coverage(dut)
 
 
-def relays_of(env, configs, index, root_id, after_fs=None, before_fs=None):
-    """Sequences of root_id relayed by a node, with the SFD after after_fs and before before_fs."""
+def relays_of(env, configs, index, root_id, after_fs=None):
+    """Sequences of root_id relayed by a node, with the SFD after after_fs."""
     return [fields.seq for frame, fields in sync_frames(env, configs, tx=index)
             if fields.hop > 0 and fields.root == root_id
-            and (after_fs is None or frame.sfd_fs > after_fs)
-            and (before_fs is None or frame.sfd_fs < before_fs)]
+            and (after_fs is None or frame.sfd_fs > after_fs)]
 
 
 async def wait_relay(env, configs, index, root_id, after_fs, limit, what):
@@ -1609,12 +1608,14 @@ async def test_root_restart_chain(dut):
     assert fifth and first.sfd_fs > fifth[0].sfd_fs and (not sixth or first.sfd_fs < sixth[0].sfd_fs), (
         "node 1 relayed sequence 5 outside the period of the fifth sync")
 
-    # Check that B regains sync and relays from its own fifth accepted sync, sequence 9
-    # Wait past the alarm of B's first fit, since B keeps its old lock until then
+    # Check that B regains sync. It keeps its old lock and IN_SYNC until the alarm of
+    # its first fit, so wait for the relock as well.
     await wait_for(env.nodes[2], lambda s: s.role == Role.FOLLOWER and s.root == root_id and s.locked
                    and s.in_sync and hosts[2].relocks > 0, 8 * SYNC_PERIOD, step=1000,
                    what="hop 2 relocked and in sync with the restarted root")
     assert hosts[1].relocks > 0, "node 1 never raised PHASE_ALARM for the restarted root"
+
+    # Check that B relays from its own fifth accepted sync, sequence 9, and that its fits resume
     relayed_b = await wait_relay(env, configs, 2, root_id, enable_fs, 8 * SYNC_PERIOD,
                                  "a relay of the restarted root by node 2")
     dut._log.info("node 2 relays after the restart %s, %d relocks", relayed_b, hosts[2].relocks)
