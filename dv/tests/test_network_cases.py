@@ -383,7 +383,8 @@ async def replay_counters(env, configs, log, enabled=None):
 
     Every link is cut first and frames in flight are let finish, so the air log is complete.
     A corrupted delivery counts as an FCS error and every completed frame as TX_DONE.
-    Deliveries with their SFD at or before a node's edge in enabled are left out.
+    Deliveries with their SFD at or before a node's edge in enabled are left out, and so
+    are the node's own frames and aborts that began at or before it.
     """
     enabled = enabled or {}
     for a, b in list(env.air.links):
@@ -419,8 +420,9 @@ async def replay_counters(env, configs, log, enabled=None):
         rows = Counter(decision.row.value for _, _, decision in model.decisions)
         log.info("node %d: SYNC_ACCEPT, SYNC_DROP %s, model %s, rows %s", i, got, wanted, dict(rows))
         assert got == wanted, f"node {i}: SYNC_ACCEPT, SYNC_DROP {got}, model {wanted}"
-        sent = sum(1 for frame in env.air.frames if frame.tx == i)
-        aborts = sum(1 for attempt in node.radio.attempts if attempt.aborted)
+        since = enabled.get(i, -1)
+        sent = sum(1 for frame in env.air.frames if frame.tx == i and frame.start_edge > since)
+        aborts = sum(1 for attempt in node.radio.attempts if attempt.aborted and attempt.first_edge > since)
         got = (seen["fcs_error"], seen["tx_done"], seen["cca_abort"])
         wanted = (corrupted, sent, aborts)
         log.info("node %d: FCS_ERROR, TX_DONE, CCA_ABORT %s, air log %s", i, got, wanted)
