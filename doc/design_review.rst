@@ -256,9 +256,12 @@ of the reworked block.
      - high
      - The memory counts the syncs it refuses, and the fourth refusal in
        a row clears it, so A relays again from the fifth sync of R that it
-       takes. A late copy is relayed twice only after four late copies of
-       one root in a row, which the lateness bound already excludes.
-     - flood checker a_relay_memory and c_memory_cleared; make formal
+       takes. A late copy is relayed twice only after four refusals in a
+       row, which late copies alone reach only against the lateness bound
+       (see L4).
+     - test_network: test_root_restart_chain,
+       test_restart_fifth_sync_relayed, test_three_refusals_then_newer;
+       flood checker a_relay_memory and c_memory_cleared; make formal
        (cty_flood, memory against its rule); model/flood_msgs.m with late
        copies
    * - S2
@@ -447,7 +450,8 @@ software change one compare channel without a read-modify-write.
      - A sequence is a root ID and a number within one run of that root
        since its reset, and one relay per sequence holds for each run. The
        air model counts relays per run.
-     - test_network: the root restart tests (air model relay check)
+     - test_network: test_root_restart_chain (air model relay check per
+       run)
    * - L2
      - In a chain R, A, B, C that relayed (R, 100) before R restarted, A
        relays from sync 5 but B refuses 5 to 8 and relays from 9, so the
@@ -457,7 +461,8 @@ software change one compare channel without a read-modify-write.
      - medium
      - The specification gives the bound per hop (sync 4k + 1 at hop k)
        and notes the relock.
-     - test_network: the root restart tests
+     - test_network: test_root_restart_chain (A relays from sync 5, B from
+       sync 9, both relocked on PHASE_ALARM)
    * - L3
      - A CMP_CTRL write that selects channel 0 in the cycle in which
        channel 1 fires: the bullet says channel 1 is left alone, while the
@@ -466,7 +471,8 @@ software change one compare channel without a read-modify-write.
      - medium
      - The row now says that only the channels a write applies to take the
        written value, as the RTL does.
-     - test_collisions: test_cmp_ctrl_meets_fire
+     - test_collisions: test_cmp_ctrl_select (a SELECT1 write in channel
+       0's fire cycle), test_cmp_ctrl_meets_fire
    * - L4
      - The refusal count is not restarted by an epoch, so refusals of a
        restarted root and two late copies after a second restart add up to
@@ -483,4 +489,5 @@ software change one compare channel without a read-modify-write.
      - low
      - The specification asks for reserved bits written as zero, and the
        register header defines the SELECT bits.
-     - test_radio: the CMP_CTRL SELECT tests
+     - test_collisions: test_cmp_ctrl_select; dv/model/test_model.py:
+       test_header_agrees
