@@ -20,6 +20,9 @@ export ABC_AREA              = 1
 export SYNTH_OPERATIONS_ARGS = -noabc
 export CORNERS            = slow fast
 export HOLD_SLACK_MARGIN  = 0.2
+# Repair setup past zero, because detailed routing and extraction move the
+# slack of the global-route estimate
+export SETUP_SLACK_MARGIN = 0.2
 
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60

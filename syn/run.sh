@@ -71,7 +71,7 @@ case "$stage" in
   pnr)
     echo "== pnr cty_tsu"
     flow cty_tsu finish "$cores"
-    grep -hE "setup|hold|slack|drc|DRC" "$work/cty_tsu/reports/ihp-sg13g2/cty_tsu/base/6_finish.rpt" | head -40 || true
+    bash "$here/pnr_report.sh" cty_tsu "$work"
     ;;
   *)
     echo "usage: run.sh synth [design ...] | pnr"
