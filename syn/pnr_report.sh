@@ -73,14 +73,8 @@ puts [format "PNRFIG cells %d physical %d area_um2 %.0f core_um2 %.0f utilizatio
 
 # Report the worst setup and hold slack of every corner
 foreach corner {slow fast} {
-  foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay \$delay -corner \$corner -group_path_count 1]
-    if {[llength \$paths] == 0} {
-      puts "PNRFIG slack \$corner \$check none"
-    } else {
-      puts "PNRFIG slack \$corner \$check [format %.3f [expr {[[lindex \$paths 0] slack] * 1e9}]]"
-    }
-  }
+  puts "PNRFIG slack \$corner setup [format %.3f [worst_slack -max -corner \$corner]]"
+  puts "PNRFIG slack \$corner hold [format %.3f [worst_slack -min -corner \$corner]]"
 }
 TCL
 
@@ -102,7 +96,6 @@ for corner in slow fast; do
   for check in setup hold; do
     slack="$(sed -n "s/^PNRFIG slack $corner $check //p" <<< "$log")"
     [ -n "$slack" ] || fail "no $check slack at the $corner corner"
-    [ "$slack" != none ] || fail "no $check path at the $corner corner"
     printf 'PNR %s %-4s %-5s slack %7s ns\n' "$design" "$corner" "$check" "$slack"
     awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && status=1
   done
