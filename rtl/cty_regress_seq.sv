@@ -73,6 +73,73 @@ module cty_regress_seq
   logic                  step_signed;
   logic                  step_last;
 
+  typedef struct packed {
+    p_sel_e p_sel;
+    q_sel_e q_sel;
+  } operands_t;
+
+  operands_t operands_q;
+
+  // Adder operands of each step, multiply steps included
+  function automatic operands_t operands_of(state_e state);
+    operands_t operands;
+    operands = '{p_sel: P_ZERO, q_sel: Q_ZERO};
+    case (state)
+      START:         operands = '{p_sel: P_X, q_sel: Q_REF_O};
+      SUM_DX:        operands = '{p_sel: P_ENTRY_X, q_sel: Q_REF_XMOD};
+      SUM_AGE:       operands = '{p_sel: P_MP, q_sel: Q_AGE};
+      SUM_DY:        operands = '{p_sel: P_ENTRY_O, q_sel: Q_REF_O};
+      SUM_ADD_Y:     operands = '{p_sel: P_SY, q_sel: Q_MC};
+      SUM_ADD_X:     operands = '{p_sel: P_MP, q_sel: Q_S1};
+      SUM_MUL_XY:    operands = '{p_sel: P_Y, q_sel: Q_MC};
+      SUM_RELOAD:    operands = '{p_sel: P_ENTRY_X, q_sel: Q_REF_XMOD};
+      SUM_MUL_XX:    operands = '{p_sel: P_X, q_sel: Q_MC};
+      SXX_COPY:      operands = '{p_sel: P_X, q_sel: Q_ZERO};
+      SXX_MUL:       operands = '{p_sel: P_X, q_sel: Q_MC};
+      S1_LOAD:       operands = '{p_sel: P_ZERO, q_sel: Q_S1};
+      S1_MUL:        operands = '{p_sel: P_X, q_sel: Q_MC};
+      SXY_COPY:      operands = '{p_sel: P_Y, q_sel: Q_ZERO};
+      SXY_MUL:       operands = '{p_sel: P_Y, q_sel: Q_MC};
+      SY_LOAD:       operands = '{p_sel: P_SY, q_sel: Q_ZERO};
+      SY_LOAD_S1:    operands = '{p_sel: P_ZERO, q_sel: Q_S1};
+      SY_MUL:        operands = '{p_sel: P_Y, q_sel: Q_MC};
+      DIV_COPY:      operands = '{p_sel: P_Y, q_sel: Q_ZERO};
+      DIV_ABS:       operands = '{p_sel: P_Y, q_sel: Q_MC};
+      DIV_LOAD:      operands = '{p_sel: P_X, q_sel: Q_ZERO};
+      DIV_PRESHIFT:  operands = '{p_sel: P_X, q_sel: Q_MC};
+      DIV_CHECK:     operands = '{p_sel: P_Y, q_sel: Q_MC};
+      DIV_SUB:       operands = '{p_sel: P_Y, q_sel: Q_MC};
+      DIV_ROUND:     operands = '{p_sel: P_MP, q_sel: Q_ZERO};
+      DIV_SIGN:      operands = '{p_sel: P_ZERO, q_sel: Q_RATE};
+      INT_LOAD:      operands = '{p_sel: P_SY, q_sel: Q_ZERO};
+      INT_MUL_SY:    operands = '{p_sel: P_Y, q_sel: Q_MC};
+      INT_LOAD_RATE: operands = '{p_sel: P_ZERO, q_sel: Q_RATE};
+      INT_LOAD_S1:   operands = '{p_sel: P_ZERO, q_sel: Q_S1};
+      INT_MUL:       operands = '{p_sel: P_Y, q_sel: Q_MC};
+      INT_COPY:      operands = '{p_sel: P_Y, q_sel: Q_ZERO};
+      INT_ABS:       operands = '{p_sel: P_Y, q_sel: Q_MC};
+      RES_COPY:      operands = '{p_sel: P_Y, q_sel: Q_ZERO};
+      RES_OFFSET:    operands = '{p_sel: P_X, q_sel: Q_MC};
+      RES_DY:        operands = '{p_sel: P_ENTRY_O, q_sel: Q_REF_O};
+      RES_MUL_DY:    operands = '{p_sel: P_X, q_sel: Q_MC};
+      RES_COPY_X:    operands = '{p_sel: P_X, q_sel: Q_ZERO};
+      RES_SCALE:     operands = '{p_sel: P_X, q_sel: Q_MC};
+      RES_LOAD_RATE: operands = '{p_sel: P_ZERO, q_sel: Q_RATE};
+      RES_DX:        operands = '{p_sel: P_ENTRY_X, q_sel: Q_REF_XMOD};
+      RES_MUL_DX:    operands = '{p_sel: P_X, q_sel: Q_MC};
+      TGT_APPLY:     operands = '{p_sel: P_APPLY, q_sel: Q_DELAY};
+      TGT_LOAD_RATE: operands = '{p_sel: P_ZERO, q_sel: Q_RATE};
+      TGT_DELTA:     operands = '{p_sel: P_APPLY, q_sel: Q_REF_X};
+      TGT_MUL:       operands = '{p_sel: P_X, q_sel: Q_MC};
+      TGT_ADD_DELTA: operands = '{p_sel: P_X, q_sel: Q_MC};
+      TGT_ADD_TIME:  operands = '{p_sel: P_X, q_sel: Q_REF_T};
+      TGT_COPY_A:    operands = '{p_sel: P_Y, q_sel: Q_ZERO};
+      TGT_ADD_A:     operands = '{p_sel: P_X, q_sel: Q_MC};
+      default:       ;
+    endcase
+    return operands;
+  endfunction
+
   // Steps and controls
   always_comb begin
     state_d       = state_q;
@@ -106,8 +173,6 @@ module cty_regress_seq
       if (point_write) begin
         refit_d = 1'b0;
         ctrl.x_load = 1'b1;
-        ctrl.p_sel = P_POINT_T;
-        ctrl.q_sel = Q_POINT_X;
         ctrl.add_sub = 1'b1;
         state_d = START;
       end else begin
@@ -119,8 +184,6 @@ module cty_regress_seq
 
         // Compare the new offset with the previous newest one
         START: begin
-          ctrl.p_sel    = P_X;
-          ctrl.q_sel    = Q_REF_O;
           ctrl.add_sub  = 1'b1;
           check_far     = !refit_q;
           ctrl.x_clear  = 1'b1;
@@ -135,8 +198,6 @@ module cty_regress_seq
         // Check one point and add it to the sums. After an offset jump the
         // first step waits a cycle, so that slot 0 is read after the flush.
         SUM_DX: begin
-          ctrl.p_sel         = P_ENTRY_X;
-          ctrl.q_sel         = Q_REF_XMOD;
           ctrl.add_sub       = 1'b1;
           ctrl.mp_load_delta = 1'b1;
           if (offset_flush) begin
@@ -151,15 +212,11 @@ module cty_regress_seq
         end
 
         SUM_AGE: begin
-          ctrl.p_sel = P_MP;
-          ctrl.q_sel = Q_AGE;
-          check_age  = 1'b1;
-          state_d    = SUM_DY;
+          check_age = 1'b1;
+          state_d   = SUM_DY;
         end
 
         SUM_DY: begin
-          ctrl.p_sel          = P_ENTRY_O;
-          ctrl.q_sel          = Q_REF_O;
           ctrl.add_sub        = 1'b1;
           ctrl.mc_load_offset = 1'b1;
           check_dy            = 1'b1;
@@ -167,16 +224,12 @@ module cty_regress_seq
         end
 
         SUM_ADD_Y: begin
-          ctrl.p_sel   = P_SY;
-          ctrl.q_sel   = Q_MC;
           ctrl.sy_load = !entry_drop;
           points_inc   = !entry_drop;
           state_d      = SUM_ADD_X;
         end
 
         SUM_ADD_X: begin
-          ctrl.p_sel   = P_MP;
-          ctrl.q_sel   = Q_S1;
           ctrl.s1_load = 1'b1;
           state_d      = SUM_MUL_XY;
         end
@@ -189,8 +242,6 @@ module cty_regress_seq
         end
 
         SUM_RELOAD: begin
-          ctrl.p_sel         = P_ENTRY_X;
-          ctrl.q_sel         = Q_REF_XMOD;
           ctrl.add_sub       = 1'b1;
           ctrl.mc_load_delta = 1'b1;
           ctrl.mp_load_delta = 1'b1;
@@ -218,7 +269,6 @@ module cty_regress_seq
 
         // Form n*Sxx - S1^2 in x
         SXX_COPY: begin
-          ctrl.p_sel         = P_X;
           ctrl.mc_load_full  = 1'b1;
           ctrl.mp_load_const = 1'b1;
           ctrl.mp_const      = MP_W'(points_q - 1'b1);
@@ -232,7 +282,6 @@ module cty_regress_seq
         end
 
         S1_LOAD: begin
-          ctrl.q_sel        = Q_S1;
           ctrl.mc_load_full = 1'b1;
           ctrl.mp_load_full = 1'b1;
           state_d           = S1_MUL;
@@ -248,7 +297,6 @@ module cty_regress_seq
 
         // Form n*Sxy - S1*Sy in y
         SXY_COPY: begin
-          ctrl.p_sel         = P_Y;
           ctrl.mc_load_full  = 1'b1;
           ctrl.mp_load_const = 1'b1;
           ctrl.mp_const      = MP_W'(points_q - 1'b1);
@@ -262,13 +310,11 @@ module cty_regress_seq
         end
 
         SY_LOAD: begin
-          ctrl.p_sel        = P_SY;
           ctrl.mc_load_full = 1'b1;
           state_d           = SY_LOAD_S1;
         end
 
         SY_LOAD_S1: begin
-          ctrl.q_sel        = Q_S1;
           ctrl.mp_load_full = 1'b1;
           state_d           = SY_MUL;
         end
@@ -283,7 +329,6 @@ module cty_regress_seq
 
         // Divide |N| * 2^31 by D * 2^3 for the rate and one rounding bit
         DIV_COPY: begin
-          ctrl.p_sel        = P_Y;
           ctrl.mc_load_full = 1'b1;
           ctrl.sign_n_load  = 1'b1;
           ctrl.y_clear      = 1'b1;
@@ -291,15 +336,12 @@ module cty_regress_seq
         end
 
         DIV_ABS: begin
-          ctrl.p_sel   = P_Y;
-          ctrl.q_sel   = Q_MC;
           ctrl.add_sub = sign_n;
           ctrl.y_load  = 1'b1;
           state_d      = DIV_LOAD;
         end
 
         DIV_LOAD: begin
-          ctrl.p_sel         = P_X;
           ctrl.mc_load_full  = 1'b1;
           ctrl.mp_load_const = 1'b1;
           state_d            = DIV_PRESHIFT;
@@ -307,8 +349,6 @@ module cty_regress_seq
 
         // Double the divisor in x and mc together
         DIV_PRESHIFT: begin
-          ctrl.p_sel        = P_X;
-          ctrl.q_sel        = Q_MC;
           ctrl.x_load       = 1'b1;
           ctrl.mc_load_full = 1'b1;
           count_clear       = count_q == COUNT_W'(DIVISOR_SHIFT - 1);
@@ -316,8 +356,6 @@ module cty_regress_seq
         end
 
         DIV_CHECK: begin
-          ctrl.p_sel      = P_Y;
-          ctrl.q_sel      = Q_MC;
           ctrl.add_sub    = 1'b1;
           ctrl.p_top_zero = 1'b1;
           ctrl.q_top_zero = 1'b1;
@@ -334,8 +372,6 @@ module cty_regress_seq
         end
 
         DIV_SUB: begin
-          ctrl.p_sel       = P_Y;
-          ctrl.q_sel       = Q_MC;
           ctrl.add_sub     = 1'b1;
           ctrl.p_top_div   = 1'b1;
           ctrl.q_top_zero  = 1'b1;
@@ -346,7 +382,6 @@ module cty_regress_seq
         end
 
         DIV_ROUND: begin
-          ctrl.p_sel      = P_MP;
           ctrl.add_round  = 1'b1;
           ctrl.rate_round = 1'b1;
           check_rate      = 1'b1;
@@ -354,7 +389,6 @@ module cty_regress_seq
         end
 
         DIV_SIGN: begin
-          ctrl.q_sel     = Q_RATE;
           ctrl.add_sub   = sign_n;
           ctrl.rate_sign = 1'b1;
           state_d        = INT_LOAD;
@@ -367,7 +401,6 @@ module cty_regress_seq
 
         // Intercept a = (Sy * 2^27 - b * S1) / n, kept as |a| in 2^-16 tick
         INT_LOAD: begin
-          ctrl.p_sel         = P_SY;
           ctrl.mc_load_full  = 1'b1;
           ctrl.mp_load_const = 1'b1;
           ctrl.mp_const      = SY_SCALE;
@@ -382,13 +415,11 @@ module cty_regress_seq
         end
 
         INT_LOAD_RATE: begin
-          ctrl.q_sel        = Q_RATE;
           ctrl.mp_load_full = 1'b1;
           state_d           = INT_LOAD_S1;
         end
 
         INT_LOAD_S1: begin
-          ctrl.q_sel        = Q_S1;
           ctrl.mc_load_full = 1'b1;
           state_d           = INT_MUL;
         end
@@ -402,7 +433,6 @@ module cty_regress_seq
         end
 
         INT_COPY: begin
-          ctrl.p_sel        = P_Y;
           ctrl.mc_load_full = 1'b1;
           ctrl.sign_a_load  = 1'b1;
           ctrl.y_clear      = 1'b1;
@@ -410,8 +440,6 @@ module cty_regress_seq
         end
 
         INT_ABS: begin
-          ctrl.p_sel         = P_Y;
-          ctrl.q_sel         = Q_MC;
           ctrl.add_sub       = sign_a;
           ctrl.y_load_masked = 1'b1;
           ctrl.divide_clear  = 1'b1;
@@ -434,7 +462,6 @@ module cty_regress_seq
 
         // Residual r = dy * 2^27 - a * 2^17 - b * dx in 2^-33 tick
         RES_COPY: begin
-          ctrl.p_sel        = P_Y;
           ctrl.mc_load_full = 1'b1;
           ctrl.x_clear      = 1'b1;
           if (!included) begin
@@ -446,16 +473,12 @@ module cty_regress_seq
         end
 
         RES_OFFSET: begin
-          ctrl.p_sel   = P_X;
-          ctrl.q_sel   = Q_MC;
           ctrl.add_sub = !sign_a;
           ctrl.x_load  = 1'b1;
           state_d      = RES_DY;
         end
 
         RES_DY: begin
-          ctrl.p_sel          = P_ENTRY_O;
-          ctrl.q_sel          = Q_REF_O;
           ctrl.add_sub        = 1'b1;
           ctrl.mc_load_offset = 1'b1;
           ctrl.mp_load_const  = 1'b1;
@@ -470,7 +493,6 @@ module cty_regress_seq
         end
 
         RES_COPY_X: begin
-          ctrl.p_sel         = P_X;
           ctrl.mc_load_full  = 1'b1;
           ctrl.x_clear       = 1'b1;
           ctrl.mp_load_const = 1'b1;
@@ -485,14 +507,11 @@ module cty_regress_seq
         end
 
         RES_LOAD_RATE: begin
-          ctrl.q_sel        = Q_RATE;
           ctrl.mp_load_full = 1'b1;
           state_d           = RES_DX;
         end
 
         RES_DX: begin
-          ctrl.p_sel         = P_ENTRY_X;
-          ctrl.q_sel         = Q_REF_XMOD;
           ctrl.add_sub       = 1'b1;
           ctrl.mc_load_delta = 1'b1;
           state_d            = RES_MUL_DX;
@@ -532,21 +551,16 @@ module cty_regress_seq
 
         // Target = A + o_new + a + b * (A - x_new) in 2^-16 tick
         TGT_APPLY: begin
-          ctrl.p_sel      = P_APPLY;
-          ctrl.q_sel      = Q_DELAY;
           ctrl.apply_load = 1'b1;
           state_d         = TGT_LOAD_RATE;
         end
 
         TGT_LOAD_RATE: begin
-          ctrl.q_sel        = Q_RATE;
           ctrl.mp_load_full = 1'b1;
           state_d           = TGT_DELTA;
         end
 
         TGT_DELTA: begin
-          ctrl.p_sel        = P_APPLY;
-          ctrl.q_sel        = Q_REF_X;
           ctrl.add_sub      = 1'b1;
           ctrl.mc_load_full = 1'b1;
           ctrl.x_clear      = 1'b1;
@@ -561,28 +575,21 @@ module cty_regress_seq
         end
 
         TGT_ADD_DELTA: begin
-          ctrl.p_sel  = P_X;
-          ctrl.q_sel  = Q_MC;
           ctrl.x_load = 1'b1;
           state_d     = TGT_ADD_TIME;
         end
 
         TGT_ADD_TIME: begin
-          ctrl.p_sel  = P_X;
-          ctrl.q_sel  = Q_REF_T;
           ctrl.x_load = 1'b1;
           state_d     = TGT_COPY_A;
         end
 
         TGT_COPY_A: begin
-          ctrl.p_sel        = P_Y;
           ctrl.mc_load_full = 1'b1;
           state_d           = TGT_ADD_A;
         end
 
         TGT_ADD_A: begin
-          ctrl.p_sel   = P_X;
-          ctrl.q_sel   = Q_MC;
           ctrl.add_sub = sign_a;
           ctrl.x_load  = 1'b1;
           state_d      = DELIVER;
@@ -600,8 +607,6 @@ module cty_regress_seq
 
       // Route a multiply step through the shared adder
       if (ctrl.step_x || ctrl.step_y || ctrl.step_right) begin
-        ctrl.p_sel   = ctrl.step_y ? P_Y : P_X;
-        ctrl.q_sel   = Q_MC;
         ctrl.add_sub = step_neg ^ (step_signed && step_last);
         count_clear  = step_last;
       end
@@ -613,6 +618,17 @@ module cty_regress_seq
       end
       if (fit_drop) state_d = DROP;
     end
+
+    // Take the operands registered a step ahead, because the select decode
+    // in front of the adder would not meet the clock. A written point
+    // brings its own.
+    ctrl.p_sel = point_write ? P_POINT_T : operands_q.p_sel;
+    ctrl.q_sel = point_write ? Q_POINT_X : operands_q.q_sel;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) operands_q <= '{p_sel: P_ZERO, q_sel: Q_ZERO};
+    else operands_q <= operands_of(state_d);
   end
 
   // Register the range checks and act on them one step later, so that the
