@@ -500,8 +500,9 @@ The harnesses assume only what the interface specification guarantees at
 the unit's inputs, with these exceptions and reductions:
 
 * cty_regs: the host follows APB3 (PENABLE only with PSEL, an access phase
-  after every setup phase, address and data stable through it) and starts
-  an access only after reset.
+  after every setup phase and held until PREADY, address and data stable
+  through it) and starts an access only after reset. The checker asserts
+  the held access as a_access_held.
 * cty_regress: cty_regress_alu is cut, so its test results (range checks,
   outlier, signs, worst slot) are free in every cycle. The proof covers
   every path the sequencer can take, but not the values of the rate, the

@@ -224,10 +224,11 @@ module cty_regs
   logic                                                write_en;
   logic                                                read_en;
   logic                                                upper_zero;
-  word_e                                               word;
   logic           [        WORD_W-1:0]                 word_index;
+  word_e                                               word_q;
+  logic                                                mapped_q;
+  logic                                                read_q;
   logic           [    APB_DATA_W-1:0]                 read_data;
-  logic                                                mapped;
   logic                                                pready_q;
 
   logic                                                ctrl_write;
@@ -290,12 +291,27 @@ module cty_regs
   assign read_en    = access && !pwrite;
   assign upper_zero = paddr[APB_ADDR_W-1:UPPER_LSB] == '0;
   assign word_index = paddr[UPPER_LSB-1:WORD_LSB];
-  assign word       = word_e'(word_index);
 
   // Ready after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pready_q <= 1'b0;
     else pready_q <= 1'b1;
+  end
+
+  // Register the word decode in every cycle
+  // APB3 holds paddr and pwrite from the setup phase through the access phase,
+  // so the access phase finds its own decode here and prdata depends on flops
+  // only. A read stays expected while its access phase waits for pready.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q   <= WORD_ID;
+      mapped_q <= 1'b0;
+      read_q   <= 1'b0;
+    end else begin
+      word_q   <= word_e'(word_index);
+      mapped_q <= upper_zero && word_index <= WORD_LAST_CORR;
+      read_q   <= psel && !pwrite && !(penable && pready_q);
+    end
   end
 
   // Decode the word writes
@@ -318,8 +334,8 @@ module cty_regs
     irq_enable_write   = 1'b0;
     regs_stamp_pop     = 1'b0;
     regs_timebase_cmd  = '0;
-    if (write_en && upper_zero) begin
-      case (word)
+    if (write_en && mapped_q) begin
+      case (word_q)
         WORD_CTRL:         ctrl_write = 1'b1;
         WORD_IRQ_STATUS:   irq_status_write = 1'b1;
         WORD_IRQ_ENABLE:   irq_enable_write = 1'b1;
@@ -557,7 +573,7 @@ module cty_regs
   assign regs_regress_cfg = '{age_limit: age_limit_q, outlier_limit: limits_q.outlier_limit};
 
   // Capture the snapshot on an NT_LO read
-  assign snapshot_en = read_en && upper_zero && (word == WORD_NT_LO);
+  assign snapshot_en = read_en && mapped_q && (word_q == WORD_NT_LO);
 
   cty_gated_reg #(
       .WIDTH($bits(snapshot_t))
@@ -640,8 +656,8 @@ module cty_regs
   // Select read data
   always_comb begin
     read_data = '0;
-    if (read_en && upper_zero) begin
-      case (word)
+    if (read_q && mapped_q) begin
+      case (word_q)
         WORD_ID: read_data = ID_VALUE;
         WORD_CTRL:
         read_data = ctrl_word_t'{
@@ -711,12 +727,9 @@ module cty_regs
     end
   end
 
-  // Flag words outside the map
-  assign mapped  = word_index <= WORD_LAST_CORR;
-
   // Drive the response
   assign pready  = pready_q;
   assign prdata  = read_data;
-  assign pslverr = access && !(mapped && upper_zero);
+  assign pslverr = access && !mapped_q;
 
 endmodule

@@ -137,6 +137,7 @@ module cty_regs_formal
       if (penable) assume (psel);
       if (setup_q) assume (access);
       if (access) assume (setup_q || (psel_q && penable_q && !response_q));
+      if (rst_q && psel_q && penable_q && !response_q) assume (access);
       if (access) begin
         assume (paddr == paddr_q);
         assume (pwrite == pwrite_q);

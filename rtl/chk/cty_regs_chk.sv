@@ -87,6 +87,10 @@ module cty_regs_chk
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (psel && !penable) |=> (psel && penable));
 
+  a_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      psel && penable && !pready |=> psel && penable);
+
   a_access_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) access |-> $stable(
       paddr
