@@ -46,7 +46,6 @@ module cty_timebase
   localparam int unsigned PHASE_POS = NT_FRAC_W - PHASE_W;
   localparam int unsigned TARGET_PAD = NT_FRAC_W - AIR_FRAC_W;
   localparam int unsigned FRAC_SUM_W = NT_FRAC_W + 2;
-  localparam int unsigned FRAC_SPLIT = FRAC_SUM_W / 2;
 
   typedef struct packed {
     logic [EPOCH_W-1:0]    epoch;
@@ -72,6 +71,11 @@ module cty_timebase
     logic alarm;
   } error_range_t;
 
+  typedef struct packed {
+    logic                          saturate;
+    logic signed [PHASE_ERR_W-1:0] value;
+  } phase_err_t;
+
   typedef enum logic [1:0] {
     SLEW_IDLE,
     SLEW_SHIFT,
@@ -90,9 +94,6 @@ module cty_timebase
   logic             [     DELAY_W-1:0]                   pend_delay_q;
   logic             [     DELAY_W-1:0]                   pend_delay_d;
   logic                                                  pend_due_q;
-  logic                                                  pend_stale;
-  logic                                                  pend_current_q;
-  logic                                                  pend_current_d;
   logic                                                  apply;
   logic                                                  step;
 
@@ -110,6 +111,12 @@ module cty_timebase
   local_t                                                tick_plus_two;
 
   logic signed      [        NT_W-1:0]                   error;
+  logic             [  TARGET_PAD-1:0]                   error_low;
+  // The low bit only brings the borrow in
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [    AIR_TIME_W:0]                   error_high;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                  nt_low_nonzero_q;
   error_range_t                                          high_ones;
   error_range_t                                          high_zeros;
   logic                                                  error_big;
@@ -119,8 +126,10 @@ module cty_timebase
   logic             [   ALARM_MAG_W:0]                   alarm_positive;
   logic             [   ALARM_MAG_W:0]                   alarm_negative;
   logic                                                  error_ok;
-  logic signed      [ PHASE_ERR_W-1:0]                   phase_err_d;
-  logic signed      [ PHASE_ERR_W-1:0]                   phase_err_q;
+  phase_err_t                                            phase_err_d;
+  phase_err_t                                            phase_err_q;
+  logic signed      [ PHASE_ERR_W-1:0]                   phase_err_value;
+  logic signed      [ PHASE_ERR_W-1:0]                   phase_err_out;
   logic                                                  phase_ok_q;
 
   slew_state_e                                           slew_state_q;
@@ -142,7 +151,6 @@ module cty_timebase
   logic                                                  locked_q;
   logic                                                  locked_d;
 
-  local_t                                                nt_nearest;
   logic             [     NUM_CMP-1:0]                   cmp_fire;
   logic             [     NUM_CMP-1:0]                   cmp_armed;
   logic             [     NUM_CMP-1:0][     LOCAL_W-1:0] cmp_value;
@@ -165,32 +173,21 @@ module cty_timebase
   end
 
   // Pending fit
-  // Compare the epoch when the fit arrives and clear the match on the epoch
+  // Compare the epoch when the fit arrives and drop the fit at the epoch
   // step, so the apply cycle sees flops only and the epoch compare stays off
   // the network-time adder.
-  always_comb begin
-    pend_current_d = pend_current_q && !flood_timebase_new_epoch;
-    if (regress_timebase_fit.valid) begin
-      pend_current_d = regress_timebase_fit.epoch == flood_timebase_epoch;
-    end
-  end
-
-  assign pend_stale = !pend_current_q || flood_timebase_new_epoch;
-  assign apply = pend_valid_q && !pend_stale && pend_due_q;
-  assign step = apply && !locked_q;
+  assign apply = pend_due_q && !flood_timebase_new_epoch;
+  assign step  = apply && !locked_q;
 
   always_comb begin
-    pend_valid_d = pend_valid_q;
-    if (apply || pend_stale) begin
-      pend_valid_d = 1'b0;
-    end
+    pend_valid_d = pend_valid_q && !apply && !flood_timebase_new_epoch;
     if (regress_timebase_fit.valid) begin
-      pend_valid_d = 1'b1;
+      pend_valid_d = regress_timebase_fit.epoch == flood_timebase_epoch;
     end
   end
 
   // Count down to the apply instant, starting from apply_at - local - 1.
-  // The zero test is registered ahead to keep it off the network-time adder.
+  // The due flag is registered ahead to keep the zero test off the network-time adder.
   always_comb begin
     pend_delay_d = DELAY_W'(ripple_add(AIR_TIME_W'(pend_delay_q), '1, 1'b0));
     if (regress_timebase_fit.valid) begin
@@ -205,14 +202,12 @@ module cty_timebase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid_q <= 1'b0;
-      pend_current_q <= 1'b0;
       pend_delay_q <= '0;
-      pend_due_q <= 1'b0;
+      pend_due_q   <= 1'b0;
     end else begin
       pend_valid_q <= pend_valid_d;
-      pend_current_q <= pend_current_d;
       pend_delay_q <= pend_delay_d;
-      pend_due_q <= pend_delay_d == '0;
+      pend_due_q   <= pend_valid_d && pend_delay_d == '0;
     end
   end
 
@@ -234,9 +229,12 @@ module cty_timebase
   );
 
   // Phase error of the apply cycle
-  // Leave this one subtraction to the lookahead adder of synthesis, because
-  // an 88-bit ripple from the network time misses the cycle.
-  assign error = {pend_q.target, TARGET_PAD'(0)} - nt_q;
+  // The target has no bits below the air format, so the borrow out of those
+  // bits is whether NT has any set. It is registered from the next network
+  // time, which keeps the low bits off the lookahead subtraction of the rest.
+  assign error_low = TARGET_PAD'(ripple_add(AIR_TIME_W'(~nt_q.frac[TARGET_PAD-1:0]), '0, 1'b1));
+  assign error_high = {pend_q.target, 1'b1} + {~nt_q[NT_W-1:TARGET_PAD], !nt_low_nonzero_q};
+  assign error = {error_high[AIR_TIME_W:1], error_low};
 
   // Find the upper bits that are all ones or all zeros, nested for the three range tests.
   // The sign comes last out of the borrow chain, so the tests avoid fanning it out.
@@ -262,13 +260,17 @@ module cty_timebase
       || (error[ALARM_POS-:ALARM_MAG_W] == alarm_limit && error[NT_FRAC_W-1:0] == '0)))
       || (high_ones.alarm && !alarm_negative[ALARM_MAG_W]);
 
-  // Saturate e in 1/64 tick
-  always_comb begin
-    phase_err_d = error[PHASE_POS+:PHASE_ERR_W];
-    if (!high_ones.phase && !high_zeros.phase) begin
-      phase_err_d = {error[NT_W-1], {(PHASE_ERR_W - 1) {!error[NT_W-1]}}};
-    end
-  end
+  // Keep e in 1/64 tick with its true sign and a saturation flag
+  // The flag is applied where the register is read, to keep the range test
+  // from fanning out to every bit at the end of the subtraction.
+  assign phase_err_d = '{
+          saturate: !high_ones.phase && !high_zeros.phase,
+          value: {error[NT_W-1], error[PHASE_POS+:PHASE_ERR_W-1]}
+      };
+  assign phase_err_value = phase_err_q.value;
+  assign phase_err_out = phase_err_q.saturate
+      ? {phase_err_value[PHASE_ERR_W-1], {(PHASE_ERR_W - 1) {!phase_err_value[PHASE_ERR_W-1]}}}
+      : phase_err_value;
 
   // Lock from a fit or from becoming root; relock wins
   assign locked_d = !regs_timebase_cmd.relock
@@ -299,7 +301,7 @@ module cty_timebase
   );
 
   cty_gated_reg #(
-      .WIDTH(PHASE_ERR_W)
+      .WIDTH($bits(phase_err_t))
   ) u_phase_err (
       .clk  (clk),
       .rst_n(rst_n),
@@ -392,41 +394,18 @@ module cty_timebase
   assign frac_rate = FRAC_SUM_W'(rate_d);
   assign frac_slew = FRAC_SUM_W'($signed(slew_now));
 
-  // Reduce the three fraction terms with one carry-save row, then ripple.
-  // The upper half is formed for both carries and selected, to keep the tick
-  // update inside the cycle.
+  // Reduce the three fraction terms with one carry-save row, then add with
+  // lookahead, because its carry out selects the tick and a ripple misses the
+  // cycle. The slew carry fills the free low bit of the carry row.
   always_comb begin
-    logic                  carry;
-    logic                  carry_zero;
-    logic                  carry_one;
     logic [FRAC_SUM_W-1:0] save_sum;
     logic [FRAC_SUM_W-1:0] save_carry;
-    logic [FRAC_SUM_W-1:0] propagate;
-    logic [FRAC_SUM_W-1:0] generate_bit;
-    logic [FRAC_SUM_W-1:0] sum_zero;
-    logic [FRAC_SUM_W-1:0] sum_one;
     save_sum = {2'b00, base.frac} ^ frac_rate ^ frac_slew;
-    save_carry = (({2'b00, base.frac} & frac_rate) | (({2'b00, base.frac} | frac_rate) & frac_slew)) << 1;
-    propagate = save_sum ^ save_carry;
-    generate_bit = save_sum & save_carry;
-    carry = slew_carry_now;
-    for (int i = 0; i < FRAC_SPLIT; i++) begin
-      frac_sum[i] = propagate[i] ^ carry;
-      carry = generate_bit[i] | (carry & propagate[i]);
-    end
-    carry_zero = 1'b0;
-    carry_one  = 1'b1;
-    sum_zero   = '0;
-    sum_one    = '0;
-    for (int i = FRAC_SPLIT; i < FRAC_SUM_W; i++) begin
-      sum_zero[i] = propagate[i] ^ carry_zero;
-      sum_one[i]  = propagate[i] ^ carry_one;
-      carry_zero  = generate_bit[i] | (carry_zero & propagate[i]);
-      carry_one   = generate_bit[i] | (carry_one & propagate[i]);
-    end
-    for (int i = FRAC_SPLIT; i < FRAC_SUM_W; i++) begin
-      frac_sum[i] = carry ? sum_one[i] : sum_zero[i];
-    end
+    save_carry = {
+      ({2'b00, base.frac} & frac_rate) | (({2'b00, base.frac} | frac_rate) & frac_slew)
+    } << 1;
+    save_carry[0] = slew_carry_now;
+    frac_sum = save_sum + save_carry;
   end
 
   assign tick_plus_two = local_t'(ripple_add(AIR_TIME_W'(base.tick), AIR_TIME_W'(2), 1'b0));
@@ -447,22 +426,23 @@ module cty_timebase
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      local_q <= '0;
-      nt_q    <= '0;
+      local_q          <= '0;
+      nt_q             <= '0;
+      nt_low_nonzero_q <= 1'b0;
     end else begin
-      local_q <= local_d;
-      nt_q    <= nt_d;
+      local_q          <= local_d;
+      nt_q             <= nt_d;
+      nt_low_nonzero_q <= nt_d.frac[TARGET_PAD-1:0] != '0;
     end
   end
 
   // Compare channels on NT rounded to the nearest tick
-  assign nt_nearest = local_t'(ripple_add(AIR_TIME_W'(nt_q.tick), '0, nt_q.frac[NT_FRAC_W-1]));
-
   for (genvar channel = 0; channel < NUM_CMP; channel++) begin : g_cmp
     cty_timebase_cmp u_cmp (
         .clk         (clk),
         .rst_n       (rst_n),
-        .nt_nearest  (nt_nearest),
+        .nt_tick     (nt_q.tick),
+        .nt_round    (nt_q.frac[NT_FRAC_W-1]),
         .step        (step),
         .lo_write    (regs_timebase_cmd.cmp_lo_write[channel]),
         .hi_write    (regs_timebase_cmd.cmp_hi_write[channel]),
@@ -494,7 +474,8 @@ module cty_timebase
       pulse_q       <= 1'b0;
     end else begin
       pulse_count_q <= pulse_count_d;
-      pulse_q       <= pulse_count_d != '0;
+      // Decide on the fire last, because it comes late out of the compare
+      pulse_q <= cmp_fire[0] ? regs_timebase_cfg.pulse_width != '0 : |pulse_count_q[PULSE_W-1:1];
     end
   end
 
@@ -541,7 +522,7 @@ module cty_timebase
   assign timebase_regs_status.locked = locked_q;
   assign timebase_regs_status.in_sync = locked_q && phase_ok_q;
   assign timebase_regs_status.rate = rate_q;
-  assign timebase_regs_status.phase_err = phase_err_q;
+  assign timebase_regs_status.phase_err = phase_err_out;
   assign timebase_regs_status.local_time = local_q;
   assign timebase_regs_status.network_time = nt_q[NT_W-1-:AIR_TIME_W];
   assign timebase_regs_status.cmp_value = cmp_value;

@@ -5,7 +5,8 @@ module cty_timebase_cmp
 (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  local_t                    nt_nearest,
+    input  local_t                    nt_tick,
+    input  logic                      nt_round,
     input  logic                      step,
     input  logic                      lo_write,
     input  logic                      hi_write,
@@ -28,6 +29,9 @@ module cty_timebase_cmp
   logic   [        HI_W-1:0] value_hi_d;
   logic                      value_hi_load;
   local_t                    distance;
+  logic                      distance_ones;
+  logic   [     LOCAL_W-2:0] propagate;
+  logic   [     LOCAL_W-3:0] generate_bit;
   logic   [    APB_DATA_W:0] low_sum;
   logic   [        HI_W-1:0] high_plus_one;
   logic   [CMP_PERIOD_W-1:0] period_q;
@@ -35,10 +39,17 @@ module cty_timebase_cmp
   logic                      armed_d;
 
   // Fire once NT + 1/2 has reached the value
+  // The rounding bit is added after the carry chain instead of at its head.
+  // It flips the sign of tick - value only when the lower bits are all ones,
+  // which is tested without the chain: the lowest bit does not propagate, and
+  // every bit generates exactly when the bit above it does not propagate.
   assign distance = local_t'(ripple_add(
-      AIR_TIME_W'(nt_nearest), AIR_TIME_W'(~{value_hi_q, value_lo_q}), 1'b1
+      AIR_TIME_W'(nt_tick), AIR_TIME_W'(~{value_hi_q, value_lo_q}), 1'b1
   ));
-  assign fire = armed_q && !distance[LOCAL_W-1];
+  assign propagate = nt_tick[LOCAL_W-2:0] ^ ~value[LOCAL_W-2:0];
+  assign generate_bit = nt_tick[LOCAL_W-3:0] & ~value[LOCAL_W-3:0];
+  assign distance_ones = !propagate[0] && &(generate_bit[LOCAL_W-3:0] ^ propagate[LOCAL_W-2:1]);
+  assign fire = armed_q && !(distance[LOCAL_W-1] ^ (nt_round && distance_ones));
 
   // Form the reloaded words ahead of the fire, so that fire only drives the enables
   assign low_sum = (APB_DATA_W + 1)'(ripple_add(
