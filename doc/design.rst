@@ -411,8 +411,8 @@ instead of a multiplexer per bit.
      - 30
      - apply
    * - cty_timebase
-     - phase error (PHASE_ERR)
-     - 32
+     - phase error (PHASE_ERR) with its saturation flag
+     - 33
      - apply
    * - cty_timebase
      - slew term and its carry
@@ -447,8 +447,9 @@ instead of a multiplexer per bit.
      - 18
      - tx_start taken, waiting for the capture, or TX write held back
 
-The local counter, the network time, the pending-fit countdown, the window
-and pulse counters and the stamp handed to cty_flood load every cycle. The
+The local counter, the network time with the flag of its low bits, the
+pending-fit countdown, the window and pulse counters and the stamp handed to
+cty_flood load every cycle. The
 phase error shift register loads at an apply and shifts otherwise. Entry
 states, tags and direction bits (five bits per entry), lock, the armed bits
 and the events are small or have mixed enables. All of these stay plain
@@ -457,29 +458,102 @@ flops.
 Arithmetic
 ~~~~~~~~~~
 
-Every adder, incrementer and magnitude comparator in both units but one is
+Every adder, incrementer and magnitude comparator in both units but two is
 a ripple chain built with cty_pkg::ripple_add, because the synthesis flow maps the
 ``+``, ``-`` and ``<`` operators to a parallel-prefix adder that costs about
-twice the cells. In cty_timebase this alone removed about 700 cells. Two
+twice the cells. In cty_timebase this alone removed about 700 cells. These
 paths needed care to stay inside the 12.5 ns cycle:
 
-* The network-time sum forms the upper half of its 42-bit fraction for both
-  carries and selects one with the lower half's carry, because the tick
-  update follows the fraction carry. This costs about 50 cells.
-* The phase error is the one subtraction left to the lookahead adder of
+* The network-time sum reduces its three fraction terms with one
+  carry-save row and adds them with the lookahead adder of synthesis,
+  because the tick update follows the fraction carry. It replaced a
+  carry-select of two ripple halves, which the area mapping folded back
+  into one 42-bit chain. In make synth the lookahead form also gave the
+  smaller block (17,384 cells against 17,561).
+* The phase-error subtraction is left to the lookahead adder of
   synthesis, because an 88-bit ripple from the network time did not fit
-  the cycle in the flat block (−0.65 ns at the slow corner). It costs
-  about 600 cells more than the ripple chain. Its sign comes out last, so
-  the alarm and saturation tests use all-ones and all-zeros flags of the
-  upper bits and two alarm comparisons (one per sign) instead of a
-  magnitude that depends on the sign.
+  the cycle in the flat block (−0.65 ns at the slow corner). The target
+  has no bits below 2\ :sup:`-16` tick, so the low 24 bits of e are the
+  negated low bits of NT, and their borrow into the rest is whether any of
+  them is set. That flag is registered from the next network time, so the
+  lookahead subtraction covers the upper 64 bits only and starts from
+  flops. Its sign comes out last, so the alarm and saturation tests use
+  all-ones and all-zeros flags of the upper bits and two alarm comparisons
+  (one per sign) instead of a magnitude that depends on the sign.
+* PHASE_ERR is stored as e with its true sign and a saturation flag, and
+  is saturated where it is read, so the range test at the end of the
+  subtraction drives one flop instead of 32.
+* Each compare channel subtracts its value from the whole ticks of NT and
+  adds the rounding bit (NT bit 2\ :sup:`-1`) after the chain. The bit
+  flips the sign of the difference only when its lower 47 bits are all
+  ones, and that is tested without the chain: the lowest bit does not
+  propagate, and every bit generates exactly when the bit above it does
+  not propagate. This replaced a shared incrementer for NT + ½, which put
+  the rounding bit at the head of a 48-stage chain in front of each
+  channel's own chain.
+* The pulse flop takes the fire last. With a fire it loads whether
+  PULSE_WIDTH is nonzero, otherwise whether the count is above one.
 
-The countdown to the apply instant registers its zero test a cycle ahead.
-The epoch of a pending fit is compared with the current epoch when the fit
-arrives, and a registered epoch step from cty_flood clears the match, so
-the apply decision is made from flops alone. The epoch comparison in the
-apply cycle had put the epoch register of cty_flood in front of the
-network-time adder (−0.43 ns).
+The countdown to the apply instant registers its due flag a cycle ahead,
+together with the valid bit. The epoch of a fit is compared with the
+current epoch when the fit arrives. A fit of an old epoch clears the valid
+bit as it loads, and a registered epoch step from cty_flood clears it
+later, so the apply decision is made from flops alone. The epoch
+comparison in the apply cycle had put the epoch register of cty_flood in
+front of the network-time adder (−0.43 ns).
+
+The area mapping of the flow relaxes every path that has slack in its own
+delay model until it is as long as the longest path of the whole block,
+and it folds carry-select and lookahead structures back into ripple chains
+to do so. A faster structure therefore shows only when the rest of the
+block is faster too. Synthesized alone, where its own paths are the
+longest, cty_timebase keeps at least 6.1 ns of setup slack without wires
+on every endpoint below (3.6 ns before these changes). In the flat block
+the regression unit sets the longest path (0.27 ns after placement), and
+the network-time update and the phase-error tests stay under the 2.5 ns
+that clock skew through the clock gates and hold buffers need.
+
+The table gives the worst setup slack of each endpoint group after the
+placement stage of the flow (``place`` target of the OpenROAD flow with
+syn/config.mk), at the slow corner with wire estimates and ideal clocks,
+before and after these changes. Routing, clock tree and hold repair were
+not run for these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoints
+     - path
+     - before (ns)
+     - after (ns)
+   * - prdata (32)
+     - paddr to the read multiplexer
+     - 0.64
+     - 3.35
+   * - network time (64)
+     - apply decision, fraction sum, tick select
+     - 0.91
+     - 1.18
+   * - PHASE_ERR (33)
+     - phase-error subtraction, saturation
+     - 0.94
+     - 1.63
+   * - IN_SYNC flag, events, slew range flag
+     - phase-error subtraction, range and alarm tests
+     - 1.31, 1.46, 1.60
+     - 1.18, 1.14, 1.30
+   * - phase error shift register (64)
+     - phase-error subtraction
+     - 2.46
+     - 2.19
+   * - pulse output, pulse counter
+     - compare fire
+     - 1.17, 1.82
+     - 4.58, 4.52
+   * - armed bits, compare value gates
+     - compare fire
+     - 1.99, 2.26
+     - 4.63, 3.45
 
 cty_stamp sums L\ :sub:`rx` + 64 + p in the SFD cycle into the RX offset
 group. The stamp adder then takes two operands: the local time and either
@@ -493,9 +567,15 @@ Register block
 
 cty_regs decodes the word index from PADDR[7:2] and checks PADDR[11:8]
 once. Every word up to LAST_CORR (index 39) is mapped, so the error flag is
-a single compare. The timebase commands and the stamp pop come from the
-same write decode. The read select includes the read strobe, so prdata is
-zero outside a read without a separate output gate. The stamp queue head
+a single compare. The decode is registered in every cycle. APB3 holds
+PADDR and PWRITE from the setup phase through the access phase, so the
+access phase finds its word index, the mapped flag and a read flag in
+flops, and prdata depends on flops only. A read stays flagged while its
+access phase waits for PREADY, which happens only in the first cycle after
+reset. The read value itself is taken in the access phase, as before. The
+timebase commands and the stamp pop come from the same write decode. The
+read select includes the read flag, so prdata is zero outside a read
+without a separate output gate. The stamp queue head
 is read as cty_stamp presents it, because cty_stamp drives the whole head
 to zero while no entry is ready. The checker asserts this.
 
@@ -611,7 +691,11 @@ drive their ports and do not add up to the block. The block has 17,251
 cells, of which 3,428 are flops, 74 are clock gates and 1,380 are
 buffers, against the limit of under 20,000 and the design target of
 18,500. Its worst setup slack at the slow corner, without wires and with
-ideal clocks, is +2.93 ns at 80 MHz.
+ideal clocks, is +2.93 ns at 80 MHz. The rows of cty_timebase, cty_regs
+and cty_tsu are from a later run of ``make synth DESIGNS="cty_timebase
+cty_regs cty_tsu"`` after the timing changes of those two units, in which
+the block has 17,384 cells, 3,437 flops and 1,338 buffers, and the same
+RTL before those changes gave 17,119 cells and 3,428 flops.
 
 .. list-table::
    :header-rows: 1
@@ -631,14 +715,14 @@ ideal clocks, is +2.93 ns at 80 MHz.
    * - cty_timebase
      - 4,300
      - 5,604
-     - 5,260
-     - 664
+     - 5,313
+     - 665
      - 11
    * - cty_regs
      - 2,700
      - 5,215
-     - 2,297
-     - 550
+     - 2,302
+     - 558
      - 18
    * - cty_flood
      - 2,200
@@ -667,8 +751,8 @@ ideal clocks, is +2.93 ns at 80 MHz.
    * - cty_tsu
      - 18,500 (target)
      - 25,447
-     - 17,251
-     - 3,428
+     - 17,384
+     - 3,437
      - 74
 
 The count of one unit moves by a few hundred cells between small RTL
@@ -679,7 +763,7 @@ when a unit is timed alone, so cty_stamp shows −2.32 ns alone from the
 network-time input to the TX time output. In the flat block these paths
 run between flops of two units and meet the cycle.
 
-cty_timebase misses its guide by 960 cells. These parts were measured on
+cty_timebase misses its guide by about 1,000 cells. These parts were measured on
 the unit's netlist by removing one part at a time:
 
 * The slew (the 64-bit shift register of e, the clamp, the slew term, the
@@ -687,12 +771,14 @@ the unit's netlist by removing one part at a time:
   1,003 cells. It must hold e at the edge that ends the apply cycle,
   because the slew starts 2 + SLEW_SHIFT cycles after the apply for every
   SLEW_SHIFT from 0.
-* The two compare channels with their shared nearest-tick incrementer cost
-  1,207 cells. Each channel keeps its own 48-bit test every cycle and a
-  one-cycle reload, which the CMPn_LO and CMPn_HI writes in a fire cycle
+* The two compare channels cost 1,207 cells, measured with the shared
+  nearest-tick incrementer that has since given way to the all-ones test
+  of each channel. Each channel keeps its own 48-bit test every cycle and
+  a one-cycle reload, which the CMPn_LO and CMPn_HI writes in a fire cycle
   rely on.
-* The lookahead subtraction of the phase error costs about 600 cells more
-  than a ripple chain, and is needed for the slack of the flat block.
+* The lookahead subtraction of the phase error cost about 600 cells more
+  than a ripple chain at 88 bits, and is needed for the slack of the flat
+  block. It now covers 64 bits.
 * 183 buffers only drive output ports. Local time, network time, lock and
   in-sync leave the unit on two ports each, which costs a buffer per bit
   when the unit is synthesized alone and nothing in the flat block.

@@ -402,4 +402,23 @@ reworked block.
      - low
      - The checker holds every bit and adds new events.
      - test_radio: test_rx_phase_extremes
+   * - V6
+     - The placement stage of the layout run left 0.64 to 2.46 ns of setup
+       slack on the APB read path, the network-time update, the phase
+       error and the compare fire, less than the 2.5 ns that clock skew
+       through the clock gates and hold buffers need.
+     - medium
+     - The register decode is registered in every cycle, so prdata comes
+       from flops. The compare adds its rounding bit after the chain with
+       a chain-free all-ones test, the pulse takes the fire last, the low
+       borrow of the phase error is registered, PHASE_ERR saturates where
+       it is read, and the network-time fraction uses the lookahead adder.
+       The read, the compare and the pulse now keep 3.35 ns or more. The
+       network-time update and the phase-error tests keep 1.14 to 2.19 ns,
+       because the area mapping relaxes them to the longest path of the
+       block, which lies in the regression unit. Alone they keep 6.1 ns
+       without wires.
+     - placement stage of make pnr (slow corner, wire estimates); make
+       synth; formal cty_regs and cty_timebase; test_radio, test_corners,
+       test_collisions
 
