@@ -327,12 +327,19 @@ magnitude, so 64 bits hold it. The load of y then does not depend on the
 adder, and the gate enable of y sees only the sequencer. The final
 remainder is not used.
 
+The adder's operand selects are registered. The sequencer decodes them
+from its next state, so they are ready at the start of each step, and a
+written point overrides them with its own operands. Decoded from the state
+in the same step, the select lines with their fanout of 65 bits took about
+3 ns at the slow corner after placement, and the first layout with the
+range checks registered still failed setup by 0.22 ns into check_failed_q.
+
 In the netlist of ``make synth`` for cty_regress alone, timed at the slow
 corner without wires, no path leads from the multiplicand or the sums Σdx
 and Σdy to a clock-gate enable or to the valid bits, the suspect flag or
-the sequencer state and counters. The longest path between flops is 5.5 ns,
-from the sequencer state through the operand select and the adder into the
-multiplicand.
+the sequencer state and counters. The longest path between flops is 4.6 ns,
+from the sequencer state through the add or subtract control and the adder
+into the multiplicand.
 
 The number of dropped x bits and the offset unit were chosen by applying
 the truncations in NumPy to the scenarios of the numerics test
@@ -746,17 +753,16 @@ slack at the slow corner (syn/slack.sh on the netlist of make synth).
 Area
 ----
 
-The figures below are from one ``make synth`` run, each unit synthesized
-alone and the whole block flat. Unit figures include the buffers that
-drive their ports and do not add up to the block. The block has 17,251
-cells, of which 3,428 are flops, 74 are clock gates and 1,380 are
-buffers, against the limit of under 20,000 and the design target of
+The figures below are from one ``make synth`` run on the release RTL, each
+unit synthesized alone and the whole block flat. Unit figures include the
+buffers that drive their ports and do not add up to the block. The block
+has 17,566 cells, of which 3,447 are flops, 74 are clock gates and 1,306
+are buffers, against the limit of under 20,000 and the design target of
 18,500. Its worst setup slack at the slow corner, without wires and with
-ideal clocks, is +2.93 ns at 80 MHz. The rows of cty_timebase, cty_regs
-and cty_tsu are from a later run of ``make synth DESIGNS="cty_timebase
-cty_regs cty_tsu"`` after the timing changes of those two units, in which
-the block has 17,384 cells, 3,437 flops and 1,338 buffers, and the same
-RTL before those changes gave 17,119 cells and 3,428 flops.
+ideal clocks, is +3.57 ns at 80 MHz. Before the timing changes for layout
+(registered range checks, operand selects decoded a step ahead, the
+registered register decode and the compare and phase-error changes) the
+block had 17,251 cells and +2.93 ns.
 
 .. list-table::
    :header-rows: 1
@@ -770,8 +776,8 @@ RTL before those changes gave 17,119 cells and 3,428 flops.
    * - cty_regress
      - 6,500
      - 9,135
-     - 5,411
-     - 1,161
+     - 5,715
+     - 1,169
      - 22
    * - cty_timebase
      - 4,300
@@ -788,8 +794,8 @@ RTL before those changes gave 17,119 cells and 3,428 flops.
    * - cty_flood
      - 2,200
      - 2,872
-     - 2,188
-     - 322
+     - 2,113
+     - 324
      - 11
    * - cty_stamp
      - 2,000
@@ -812,13 +818,13 @@ RTL before those changes gave 17,119 cells and 3,428 flops.
    * - cty_tsu
      - 18,500 (target)
      - 25,447
-     - 17,384
-     - 3,437
+     - 17,566
+     - 3,447
      - 74
 
 The count of one unit moves by a few hundred cells between small RTL
 changes, because the area mapping is sensitive to the netlist structure
-(cty_regress gave 6,327 cells alone in an earlier run of the same RTL).
+(cty_regress gave 6,327 cells alone in an earlier run of the same RTL, and 6,500 cells with the range checks registered but the operand selects still decoded in their own step).
 Paths that start or end at a unit port carry the port budgets of the SDC
 when a unit is timed alone, so cty_stamp shows −2.32 ns alone from the
 network-time input to the TX time output. In the flat block these paths

@@ -43,7 +43,8 @@ time without ever stepping it backward once locked.
 - Eight-point least squares on one shared multiplier and a serial divider,
   with age-out, outlier rejection and a table flush on an offset jump,
   applied 4,003 cycles after the frame
-- Two compare channels firing at the nearest edge, a pulse output, a packed
+- Two compare channels firing at the nearest edge, each armed or disarmed
+  on its own through the SELECT bits of CMP_CTRL, a pulse output, a packed
   APB3 register map of 40 words and one interrupt line with 16 event bits
 - Register groups behind one wrapper whose synthesis view is the library
   clock gate, so the block needs no enable multiplexers
@@ -85,16 +86,16 @@ The test command is `make ci`, which runs `.ci/run`.
 | `make coverage` | the whole suite with Verilator line and branch coverage in build/coverage, figures per unit and for the block, and the cover points; fails under 90% of lines or branches or on a missed bin |
 | `make model` | Murphi models of the flood protocol and the fit pipeline |
 | `make synth` | synthesis of every unit alone and of the whole block, with cells, flops, clock gates, buffers and slow-corner slack |
-| `make pnr` | layout of the whole block through the stock flow |
+| `make pnr` | layout of the whole block through the stock flow, then cells, area, utilization, worst setup and hold slack at the slow and fast corners, router DRC count and unrouted nets from syn/pnr_report.sh, failing on a missing figure or any violation |
 | `make gatesim` | synthesis of the whole block (or the netlist named by `NETLIST`), then a reset from X and a follower relay scenario on the netlist in Icarus, outside CI |
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cells, whole block | under 20,000 | 17,384 (3,437 flops, 74 clock gates, 1,338 buffers) | `make synth` |
-| cells per unit, each alone | | regress 5,411, timebase 5,313, regs 2,302, flood 2,188, stamp 1,920, txins 828, rxparse 757 | `make synth` |
-| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +3.67 ns | `make synth` |
+| cells, whole block | under 20,000 | 17,566 (3,447 flops, 74 clock gates, 1,306 buffers) | `make synth` |
+| cells per unit, each alone | | regress 5,715, timebase 5,313, regs 2,302, flood 2,113, stamp 1,920, txins 828, rxparse 757 | `make synth` |
+| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +3.57 ns | `make synth` |
 | rate against numpy.polyfit, 8 points 10 s apart, ±40 ppm, 20 ns noise, 40 seeds | within 0.01 ppm | 0.000002 ppm | `make test` (test_numerics) |
 | offset predicted 10 s ahead, same points | within 2 ns | 0.080 ns | `make test` (test_numerics) |
 | point to fit, worst case (8 points and a refit) | under 4,000 cycles | 1,990 cycles | `make test` (regression unit tests) |
@@ -124,10 +125,9 @@ on this RTL (see the known issues).
 
 | issue | reason |
 |---|---|
-| A CMP_CTRL write sets both arm bits, so a read-modify-write for one channel re-arms the other if it fired as a one-shot in between. | The register keeps one word for both channels. The integration guide describes the hazard. |
 | The one-tick pulse agreement is missed in the noisy single-hop run (12.9 ns against 12.5 ns). | With 20 ns RMS SFD noise the two nodes' network times differ by up to about 17.5 ns at an instant, while the mean errors meet their targets. The test stays in as a known issue. |
 | `make pnr` has not completed on this RTL, so the routed netlist has not been through `make gatesim`. | One layout run was stopped in detailed routing to free the machine. After global route it had 46% utilization, a worst setup slack of −0.55 ns at the slow corner on a path of the regression sequencer's state, 19 failing endpoints and 1.04 ns of clock skew through the clock gates, so routing, DRC and hold are not known. The synthesized netlist passes `make gatesim`. |
-| cty_timebase is about 1,010 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
+| cty_timebase is 1,013 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
 | Some reachable RTL branches are not covered. | The NODE_ID 0 seed of the LFSR, a range drop of the last table slot, a fit in which every point fails a range check, and an RX SFD meeting a TX start in one cycle (`make coverage` lists them). |
 | The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
