@@ -331,8 +331,9 @@ The adder's operand selects are registered. The sequencer decodes them
 from its next state, so they are ready at the start of each step, and a
 written point overrides them with its own operands. Decoded from the state
 in the same step, the select lines with their fanout of 65 bits took about
-3 ns at the slow corner after placement, and the first layout with the
-range checks registered still failed setup by 0.22 ns into check_failed_q.
+3 ns at the slow corner after placement, and the global route of the next
+layout run, with the range checks registered, still failed setup by
+0.22 ns into check_failed_q.
 
 In the netlist of ``make synth`` for cty_regress alone, timed at the slow
 corner without wires, no path leads from the multiplicand or the sums Σdx

@@ -421,9 +421,10 @@ of the reworked block.
        unchanged to the bit.
      - test_regress (every case, with its fits once compared bit for bit
        with the previous RTL); make formal (cty_regress); make synth with
-       the worst paths of the cty_regress netlist. The next layout run
-       still failed by 0.22 ns into check_failed_q through the operand
-       select decode, so the selects are now registered a step ahead
+       the worst paths of the cty_regress netlist. The global route of the
+       next layout run still failed by 0.22 ns into check_failed_q through
+       the operand select decode, so the selects are now registered a
+       step ahead
        (test_regress, make formal and make synth rerun).
    * - V7
      - The placement stage of the layout run left 0.64 to 2.46 ns of setup
