@@ -130,6 +130,8 @@ on this RTL (see the known issues).
 | cty_timebase is 1,013 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
 | Some reachable RTL branches are not covered. | The NODE_ID 0 seed of the LFSR, a range drop of the last table slot, a fit in which every point fails a range check, and an RX SFD meeting a TX start in one cycle (`make coverage` lists them). |
 | The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
+| The relay memory's refusal count runs across adoptions, so refusals of a restarted root followed by late copies after a second restart can add up to four and let a late copy be relayed again. | The late copies in that case break the lateness bound of the integration guide, so one relay per sequence holds under the stated conditions (doc/design_review.rst, L4). Restarting the count at every epoch would close it. |
+| The air model counts a relay under the root's restart count at the moment the relay ends. | A relay of an old sequence that ends just after the root's reset would count under the new run. The root restart test avoids that case and checks that it does. |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
 | The Murphi message model is checked at two syncs per run with one frame in flight per receiver. | With three syncs it passed 16 million states in four minutes without finishing. |
 | `make model` is outside CI. | The Murphi models take about 2.5 minutes and need rumur. |
