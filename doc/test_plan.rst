@@ -915,33 +915,27 @@ a design fault. The netlist after clock-tree synthesis below showed none.
    * - netlist
      - test
      - result
-     - run time
-   * - ``1_2_yosys.v``, 17,251 cells
+   * - ``1_2_yosys.v`` of the release RTL, 17,566 cells
      - test_reset_from_x
      - pass, no X on any output or register
-     - 4.4 s
-   * - ``1_2_yosys.v``, 17,251 cells
+   * - ``1_2_yosys.v`` of the release RTL, 17,566 cells
      - test_follower_relay
      - pass, relayed time 0.026 ns from the root, RATE 30.518 ppm
-     - 15.4 s
-   * - ``4_cts.v``, after clock-tree synthesis
+   * - ``4_cts.v`` of the release RTL, after clock-tree synthesis
      - test_reset_from_x
      - pass, no X on any output or register
-     - 4.6 s
-   * - ``4_cts.v``, after clock-tree synthesis
+   * - ``4_cts.v`` of the release RTL, after clock-tree synthesis
      - test_follower_relay
      - pass, same relayed time and RATE as above
-     - 19.4 s
    * - RTL in Verilator
      - both
      - pass
-     - 1.0 s and 3.6 s
 
-The whole ``make gatesim`` run took 109 s, most of it synthesis. The netlist
-``4_cts.v`` was written with OpenROAD's ``write_verilog`` from
-``4_cts.odb`` of a ``make pnr`` run on the same RTL that was still routing.
-Besides the synthesized logic it holds 866 clock-tree buffers
-(``sg13g2_buf_16``) and 531 hold delay cells (``sg13g2_dlygate4sd3_1``),
-and it was run with ``NETLIST`` set to it. The routed netlist
+Most of a ``make gatesim`` run is synthesis. The netlist ``4_cts.v`` was
+written with OpenROAD's ``write_verilog`` from ``4_cts.odb`` of the
+``make pnr`` run of the release RTL while it was still routing. Besides
+the synthesized logic it holds 885 ``sg13g2_buf_16`` cells, most of them
+the clock tree, and 571 hold delay cells (``sg13g2_dlygate4sd3_1``), and it
+was run with ``NETLIST`` set to it. The routed netlist
 ``6_final.v`` has not been tested, because no ``make pnr`` run has
 finished on this RTL.

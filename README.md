@@ -104,11 +104,11 @@ The test command is `make ci`, which runs `.ci/run`.
 | single hop, mean signed error, exact and noisy | under 3 ns in magnitude | 0.002 ns, −0.38 ns | `make test` |
 | four-hop chain, error at hop four, exact and noisy | under 60 ns | 1.79 ns, 7.0 ns (13.2 ns largest) | `make test` (test_four_hop_chain) |
 | pulse outputs of root and follower, exact and noisy | within one tick (12.5 ns) | 0.43 ns, 12.9 ns (known issue) | `make test` (test_single_hop_accuracy) |
-| line and branch coverage of the RTL | at least 90% each | 99.2% of lines, 99.5% of branches, every cover point hit | `make coverage` |
+| line and branch coverage of the RTL | at least 90% each | 99.3% of lines, 99.5% of branches, every cover point hit | `make coverage` |
 | formal proofs | every proof passes | 5 of 5, unbounded (k-induction or PDR) | `make formal` |
 | mutants | every one killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor | `make mutants` |
 | register-group views | equal | equal over three seeds of 20,000 cycles | `make gates` |
-| synthesized netlist in Icarus, started from X | control outputs known after reset, relayed time within 15 ns | 2 of 2 pass, no X at any output or register, relayed time 0.026 ns off (4.4 s and 15.4 s) | `make gatesim` |
+| synthesized netlist in Icarus, started from X | control outputs known after reset, relayed time within 15 ns | 2 of 2 pass, no X at any output or register, relayed time 0.026 ns off | `make gatesim` |
 
 The exact runs use an air model that reports the SFD phase exactly, so
 they measure the arithmetic of stamping, fitting and steering. The noisy
