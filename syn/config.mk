@@ -24,6 +24,8 @@ export HOLD_SLACK_MARGIN  = 0.2
 # slack of the global-route estimate
 export SETUP_SLACK_MARGIN = 0.2
 
+export FASTROUTE_TCL     = $(SYN_DIR)/fastroute.tcl
+
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 export CORE_MARGIN      = 20
