@@ -445,6 +445,17 @@ of the reworked block.
      - placement stage of make pnr (slow corner, wire estimates); make
        synth; formal cty_regs and cty_timebase; test_radio, test_corners,
        test_collisions
+   * - V8
+     - Layout of the release RTL passed global routing with +0.21 ns of
+       setup slack, but detailed routing did not converge: 25,692
+       violations after the first iteration, 13,999 after the second and
+       no real reduction in the third, nearly all Metal2 spacing and
+       shorts. Global routing had used Metal2 and Metal3 for almost every
+       wire and Metal4 and Metal5 for a few percent.
+     - high
+     - syn/fastroute.tcl reserves half of Metal2, 30% of Metal3 and 10% of
+       Metal4 and Metal5 in global routing instead of the platform's 5%.
+     - not covered: no make pnr run with it has finished
 
 
 Release review

@@ -118,15 +118,15 @@ figures come from one run of each test. The per-unit cell counts come from
 synthesizing each unit alone and add up to more than the whole block.
 `make model` last passed with three nodes, 3-bit sequences and two syncs
 per run (719,100 states for the message model and 1,165,126 with late
-copies). No layout figure is given, because `make pnr` has not completed
-on this RTL (see the known issues).
+copies). No layout figure is given in the table, because `make pnr` has not
+finished detailed routing (see the known issues).
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | The one-tick pulse agreement is missed in the noisy single-hop run (12.9 ns against 12.5 ns). | With 20 ns RMS SFD noise the two nodes' network times differ by up to about 17.5 ns at an instant, while the mean errors meet their targets. The test stays in as a known issue. |
-| `make pnr` has not completed on this RTL, so the routed netlist has not been through `make gatesim`. | One layout run was stopped in detailed routing to free the machine. After global route it had 46% utilization, a worst setup slack of −0.55 ns at the slow corner on a path of the regression sequencer's state, 19 failing endpoints and 1.04 ns of clock skew through the clock gates, so routing, DRC and hold are not known. The synthesized netlist passes `make gatesim`. |
+| `make pnr` does not close the layout yet: no run has finished detailed routing, so there is no router DRC count of zero, no slack from extracted wires and no routed netlist for `make gatesim`. | On the release RTL the flow reached global routing with 19,630 cells (clock tree and 571 hold cells included) and 53% of the core in cells, with +0.21 ns worst setup slack at the slow corner and +0.16 ns worst hold slack at the fast corner on global-route estimates, and 1.10 ns of clock skew through the clock gates. Detailed routing left 25,692 violations after its first iteration and 13,999 after its second, and the third was not reducing them (13,820 at 70%), nearly all Metal2 spacing and shorts, because global routing had put almost every wire on Metal2 and Metal3. The run was stopped there. syn/fastroute.tcl, which keeps part of Metal2 and Metal3 free, was added after that run and has not been through a complete run. |
 | cty_timebase is 1,013 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
 | Some reachable RTL branches are not covered. | The NODE_ID 0 seed of the LFSR, a range drop of the last table slot, a fit in which every point fails a range check, and an RX SFD meeting a TX start in one cycle (`make coverage` lists them). |
 | The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
