@@ -710,8 +710,10 @@ unit's ports do show, so its result says nothing about reset values. An
 undecided proof counts as a survivor. At most two rows can be waived in
 ``dv/mutants/waived.txt``, each with its reason.
 
-The last ``make mutants`` run printed the outcome below. It was run with
-``MUTANT_WORKERS=4``.
+The last ``make mutants`` run, inside ``.ci/run`` on the release RTL,
+printed the outcome below. Rows M16 and M29 left the table when the timing
+changes of cty_timebase removed their lines, and M38 and M39 (cty_regs)
+were drawn after them.
 
 .. list-table::
    :header-rows: 1
