@@ -455,7 +455,9 @@ of the reworked block.
      - high
      - syn/fastroute.tcl reserves half of Metal2, 30% of Metal3 and 10% of
        Metal4 and Metal5 in global routing instead of the platform's 5%.
-     - not covered: no make pnr run with it has finished
+     - make pnr, not finished: global routing spread the wire onto Metal4
+       and Metal5, and detailed routing went from 12,789 to 5,431 to 4,978
+       violations in its first three iterations
 
 
 Release review
