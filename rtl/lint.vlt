@@ -11,3 +11,7 @@ lint_off -rule SYMRSVDWORD -file "*/cty_pkg.sv"
 // The bound checkers sample the synchronized reset on the clock to hold
 // their properties off; the design itself uses it only as an asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*/cty_sync_rst.sv"
+
+// Widths and layout constants in cty_tsch_pkg serve the testbench and the
+// software header as well
+lint_off -rule UNUSEDPARAM -file "*/cty_tsch_pkg.sv"
