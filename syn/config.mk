@@ -6,7 +6,28 @@ export PLATFORM        = ihp-sg13g2
 
 export SYN_DIR         := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export REPO_DIR        := $(abspath $(SYN_DIR)/..)
-export VERILOG_FILES   = $(foreach f,$(shell cat $(REPO_DIR)/rtl/cty_tsu_syn.f),$(REPO_DIR)/$(f))
+# Pick the file list by block, and give the TSCH packet RAM its macro
+ifneq ($(filter cty_tsch%,$(DESIGN_NAME)),)
+export SYN_FILE_LIST   = $(REPO_DIR)/rtl/cty_tsch_syn.f
+else
+export SYN_FILE_LIST   = $(REPO_DIR)/rtl/cty_tsu_syn.f
+endif
+
+# Drop listed files that do not exist yet, so that a finished TSCH unit can be
+# synthesized while others are still being written
+export VERILOG_FILES   = $(wildcard $(foreach f,$(shell cat $(SYN_FILE_LIST)),$(REPO_DIR)/$(f)))
+
+export SRAM_DIR        = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+export SRAM_MACRO      = RM_IHPSG13_1P_512x32_c2_bm_bist
+export SRAM_DESIGNS    = cty_tsch cty_tsch_mem cty_tsch_ram
+ifneq ($(filter $(DESIGN_NAME),$(SRAM_DESIGNS)),)
+export ADDITIONAL_LEFS      = $(SRAM_DIR)/lef/$(SRAM_MACRO).lef
+export ADDITIONAL_LIBS      = $(SRAM_DIR)/lib/$(SRAM_MACRO)_typ_1p20V_25C.lib
+export ADDITIONAL_TYP_LIBS  = $(SRAM_DIR)/lib/$(SRAM_MACRO)_typ_1p20V_25C.lib
+export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
+export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM_MACRO)_fast_1p32V_m55C.lib
+export ADDITIONAL_GDS       = $(SRAM_DIR)/gds/$(SRAM_MACRO).gds
+endif
 export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

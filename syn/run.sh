@@ -20,7 +20,8 @@ flow() {
     > "$work/$design.log" 2>&1 || { echo "flow $target failed for $design, see $work/$design.log"; return 1; }
 }
 
-# Print cells, flops, clock gates, buffers and slack of one synthesized design
+# Print cells, flops, clock gates, buffers, RAM macros and slack of one
+# synthesized design. The cell count leaves out the macros.
 report() {
   local design="$1"
   local stat="$work/$design/reports/ihp-sg13g2/$design/base/synth_stat.txt"
@@ -39,9 +40,14 @@ report() {
       if ($NF == "sg13g2_lgcp_1") gates += $1
       if ($NF ~ /^sg13g2_buf_/) buffers += $1
     }
+    found && total != "" && $NF ~ /^RM_IHPSG13_/ {
+      sum += $1
+      macros += $1
+    }
     END {
       if (total == "" || sum != total) exit 1
-      printf "cells %6d  flops %5d  gates %4d  buffers %5d", total, flops, gates, buffers
+      printf "cells %6d  flops %5d  gates %4d  buffers %5d", total - macros, flops, gates, buffers
+      if (macros > 0) printf "  macros %d", macros
     }
   ' "$stat")" || { echo "SYNTH $design failed: cell table in $stat not parsed"; return 1; }
 

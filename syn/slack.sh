@@ -9,10 +9,22 @@ platform="$FLOW_HOME/platforms/ihp-sg13g2"
 script="$(mktemp /tmp/cty_slack.XXXXXX.tcl)"
 trap 'rm -f "$script"' EXIT
 
+# Read the packet RAM macro for the TSCH blocks
+sram="$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram"
+macro=RM_IHPSG13_1P_512x32_c2_bm_bist
+macro_views=""
+case "$design" in
+  cty_tsch*)
+    macro_views="read_lef $sram/lef/$macro.lef
+read_liberty $sram/lib/${macro}_slow_1p08V_125C.lib"
+    ;;
+esac
+
 cat > "$script" <<TCL
 read_lef $platform/lef/sg13g2_tech.lef
 read_lef $platform/lef/sg13g2_stdcell.lef
 read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+$macro_views
 read_verilog $netlist
 link_design $design
 read_sdc $here/constraint.sdc
