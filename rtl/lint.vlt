@@ -15,3 +15,7 @@ lint_off -rule SYNCASYNCNET -file "*/cty_sync_rst.sv"
 // Widths and layout constants in cty_tsch_pkg serve the testbench and the
 // software header as well
 lint_off -rule UNUSEDPARAM -file "*/cty_tsch_pkg.sv"
+
+// The field names template and queue are C++ words; Verilator mangles them in
+// the generated model, so the warning has no effect on the build
+lint_off -rule SYMRSVDWORD -file "*/cty_tsch_pkg.sv"
