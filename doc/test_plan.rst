@@ -275,6 +275,11 @@ Network and accuracy
      - two siblings relay 46 sequences whose backoff draws take every pair
        of different values at BACKOFF_EXP 3: each relay is offered exactly
        three cycles after its model release, and no pair leaves in one cycle
+   * - test_node_id_zero_seed
+     - a root-eligible node with NODE_ID 0 elects itself at the model's
+       instant for an LFSR seeded with 1, and a follower with NODE_ID 0
+       relays sequences 2 to 6, each offered exactly three cycles after its
+       model release
 
 Requests that meet, interrupts and resets
 -----------------------------------------
@@ -302,6 +307,11 @@ Requests that meet, interrupts and resets
    * - test_abort_meets_start, test_sfd_meets_byte
      - cca_abort with tx_start, an SFD with the last byte of a frame and with
        the first PSDU byte two cycles after the previous SFD
+   * - test_sfd_meets_tx_start
+     - an RX SFD in the tx_start cycle of a root sync, after zero to four
+       ready entries, with the TX capture in the cycle of the RX stamp
+       write: queue order (RX older), exact stamps, STAMP_OVERFLOW and
+       the inserted time against the models
    * - test_step_meets_arm
      - a step and an arm write in one cycle
    * - test_every_interrupt
@@ -414,6 +424,9 @@ Regression unit
      - AGE_LIMIT drops old points
    * - test_offset_saturation
      - points whose offset leaves the range are dropped
+   * - test_offset_drop_last_slot
+     - a point in the last table slot whose offset is out of range is
+       dropped at the next point's fit
    * - test_outlier_old_point, test_outlier_newest_point, test_outlier_step
      - outlier removal and refit, the suspect newest point, a frequency
        step confirmed by the next point (C2)
@@ -427,6 +440,11 @@ Regression unit
      - an epoch change abandons a fit and empties the table (R3)
    * - test_stale_epoch_point
      - a point of an old epoch never enters the table
+   * - test_refit_all_aged
+     - AGE_LIMIT lowered to 1 while a fit runs, after the newest of seven
+       points was held as a suspect: the refit finds every older point too
+       old and the fit is dropped with the point's epoch and id, and the
+       next point gives a one-point fit with the last delivered rate
 
 Every regression test prints the point-to-fit latency of each fit and fails
 above 4,000 cycles or when a fit arrives less than 200 cycles before its

@@ -14,7 +14,16 @@ import cocotb  # noqa: E402
 from dv.model.flood import APPLY_LATENCY, NT_FRAC_BITS, UNIT_TICKS, compare_fires, draw_sequence  # noqa: E402
 from dv.model.frames import SyncFields, Template, air_bytes, with_fcs  # noqa: E402
 from dv.model.regmap import IRQ, REGISTERS, field, irq_mask, place  # noqa: E402
-from dv.model.timing import AIR_MASK, LOCAL_MASK, rx_stamp, tx_stamp  # noqa: E402
+from dv.model.stampq import StampQueue  # noqa: E402
+from dv.model.timing import (  # noqa: E402
+    AIR_MASK,
+    LOCAL_MASK,
+    inserted_time,
+    rx_stamp,
+    tx_capture_local,
+    tx_stamp,
+    tx_time,
+)
 from dv.tb.env import AttemptPlan, TsuEnv  # noqa: E402
 
 TEMPLATE = Template.default()
@@ -556,6 +565,70 @@ async def test_sfd_meets_byte(dut):
     errors = await node.read_field("FCS_ERROR") - before
     dut._log.info("stray PHR with an SFD: %d stamps, FCS_ERROR %d", len(entries), errors)
     assert entries == [stamp(start, 33)] and errors == 0, f"stamps {[hex(s) for s in entries]}, FCS_ERROR {errors}"
+
+
+@cocotb.test(**TIMEOUT)
+async def test_sfd_meets_tx_start(dut):
+    """An RX SFD in the tx_start cycle allocates both entries, RX the older, with zero to four ready entries."""
+    env, node, probe = await start_env(dut, 209, ppm=-33.0)
+    # A whole-tick latency of one puts the TX capture in the cycle of the RX stamp write.
+    latency = 64 + 19
+    start_delay = 6
+    await node.configure(node_id=NODE_ID, template=TEMPLATE, tx_latency=latency,
+                         rx_latency=RX_LATENCY, hop_comp=0, sync_period=32 * UNIT_TICKS,
+                         root_timeout=6 * UNIT_TICKS, backoff=(8, 2, 3))
+    await node.enable(root_eligible=True)
+    frame = await env.air.wait_frame(tx=0, timeout_cycles=20_000)
+    snap = await plain_timebase(node)
+    model = StampQueue()
+    tag = 0
+    for ready in range(5):
+        # Empty the queue and fill it with ready RX entries
+        await node.wait_edge(max(node.last_edge(), frame.end_edge) + 8)
+        await drain_queue(node)
+        await clear_irq(node)
+        model.clear()
+        edge = node.last_edge() + 8
+        for index in range(ready):
+            phase = 7 + 11 * index
+            model.cycle(rx_alloc=(tag, rx_stamp(node.local_at(edge, snap), phase, RX_LATENCY)))
+            model.cycle(ready=[(False, tag)])
+            tag += 1
+            edge = node.rx.send_frame(edge, air_bytes(data_frame(16, index)), phase) + 3
+        await node.wait_edge(edge + 6)
+
+        # Put an SFD in the tx_start cycle of the next root sync
+        node.radio.plan(AttemptPlan(start_delay=start_delay))
+        count = len(node.radio.attempts)
+        while len(node.radio.attempts) == count:
+            await node.cycles(1)
+        attempt = node.radio.attempts[count]
+        start = attempt.first_edge + start_delay
+        phase = 45
+        last = node.rx.send_frame(start, air_bytes(data_frame(16, 8 + ready)), phase)
+        frame = await env.air.wait_frame(tx=0, timeout_cycles=200)
+        await node.wait_edge(max(last, frame.end_edge) + 8)
+        assert frame.attempt is attempt and attempt.start_edge == start, (
+            f"tx_start at edge {attempt.start_edge}, SFD at {start}")
+        start_local = node.local_at(start, snap)
+        events = model.cycle(rx_alloc=(tag, rx_stamp(start_local, phase, RX_LATENCY)),
+                             tx_alloc=tx_stamp(start_local, latency))
+        model.cycle(ready=[(False, tag), (True, None)])
+        tag += 1
+
+        # Check the queue, the overflow bit and the inserted time against the models
+        overflow = bool(await node.read("IRQ_STATUS") & irq_mask("STAMP_OVERFLOW"))
+        entries = await drain_queue(node)
+        expected = [(int(entry.is_tx), entry.stamp) for entry in model.entries]
+        dut._log.info("%d ready entries, SFD and tx_start at edge %d: queue %s, overflow %s",
+                      ready, start, [(is_tx, hex(stamp)) for is_tx, stamp in entries], overflow)
+        assert entries == expected, f"queue {entries}, model {expected}"
+        assert overflow == events["overflow"], f"STAMP_OVERFLOW {overflow}, model {events['overflow']}"
+        psdu = frame.data[1:]
+        fields = SyncFields.from_payload(psdu[TEMPLATE.length: TEMPLATE.length + 17])
+        capture = tx_capture_local(start_local, latency)
+        wanted = inserted_time(tx_time((capture << 16) & AIR_MASK, latency), 0)
+        assert fields.time == wanted, f"time field {fields.time:#x}, expected {wanted:#x}"
 
 
 @cocotb.test(**TIMEOUT)

@@ -2314,6 +2314,62 @@ async def test_cold_start_shared_low_bits(dut):
     findings.done()
 
 
+@cocotb.test(**TIMEOUT)
+async def test_node_id_zero_seed(dut):
+    """NODE_ID 0 seeds the LFSR with 1, so its stagger and relay draws are those of the model."""
+    relays = 5
+    env = await start_env(dut, 191, [-74.0, 58.0],
+                          watchdog_cycles=2 * ROOT_TIMEOUT + (relays + 6) * SYNC_PERIOD)
+    findings = Findings(dut._log)
+    draws = draw_sequence(0x0000, BACKOFF_EXP, relays + 2)
+    dut._log.info("model draws of NODE_ID 0 at BACKOFF_EXP %d: %s", BACKOFF_EXP, draws)
+    assert all(draws), "premise: a zero draw cannot tell a seed of 1 from an LFSR stuck at zero"
+
+    # Elect a lone root-eligible node with NODE_ID 0 at the model's instant
+    cfg = flood_config(0x0000, eligible=True)
+    node = env.nodes[0]
+    await configure(node, cfg)
+    mapping = await local_map(node)
+    enabled = await enable_at(node, cfg)
+    target = DirectedNode(env, 0, cfg, mapping)
+    target.model.enable(mapping.local(enabled))
+    election = mapping.edge(target.model.deadline())
+    dut._log.info("model: election %d cycles after enable, stagger %d slots", election - enabled,
+                  target.model.stagger // BACKOFF_UNIT)
+    await node.wait_edge(election - 40)
+    assert (await status(node)).role == Role.UNSYNCED, "elected before ROOT_TIMEOUT + stagger"
+    first = await env.air.wait_frame(tx=0, timeout_cycles=SYNC_PERIOD)
+    fields = decode(first, template_for(cfg.node_id))
+    dut._log.info("first sync %s offered at edge %d", fields, first.attempt.first_edge)
+    assert (fields.root, fields.seq, fields.hop) == (0x0000, 1, 0), f"first sync {fields}"
+    findings.expect(first.attempt.first_edge == election + ROOT_SYNC_TO_VALID,
+                    f"first sync offered at edge {first.attempt.first_edge}, model election at "
+                    f"{election}, expected {ROOT_SYNC_TO_VALID} cycles later")
+    target.model.advance(target.now_local())
+    await target.check_status("after the election")
+
+    # Feed a follower with NODE_ID 0 and check every relay release against the model's draws
+    cfg = flood_config(0x0000)
+    node = env.nodes[1]
+    await configure(node, cfg)
+    await node.enable()
+    target = DirectedNode(env, 1, cfg, await local_map(node))
+    follower = TxFollower(target)
+    root = VirtualRoot(env, 0x0011, address=0x0111)
+    for _ in range(relays + 1):
+        await target.deliver(root)
+        await node.cycles(SYNC_PERIOD)
+    follower.stop()
+    sent = [decode(frame, template_for(cfg.node_id)).seq for frame in node.radio.frames]
+    dut._log.info("follower relayed sequences %s, releases %s", sent, follower.offsets)
+    assert sent == list(range(2, relays + 2)), f"relayed sequences {sent}"
+    follower.check(findings, kinds=("relay",))
+    await target.check_status("follower at the end")
+    await target.check_counters("follower at the end")
+    report_coverage(dut)
+    findings.done()
+
+
 # Siblings whose relay draws at BACKOFF_EXP 3 take every pair of different values within 46 draws
 PAIR_IDS = (0x7239, 0xAF1B)
 PAIR_EXP = 3

@@ -522,20 +522,20 @@ async def test_age_limit_top(dut):
 
 
 # Offset jumps
-async def run_offset_jump(dut, jump, skew, seed):
-    """Four points on the line, one point jump (1/64 tick) off the next point, then three more."""
+async def run_offset_jump(dut, jump, skew, seed, leading=4):
+    """Points on the line, one point jump (1/64 tick) off the next point, then three more."""
     bench = Bench(dut)
     await bench.start()
     scenario = Scenario(seed, 0x0600_0000_0000, skew=skew, noise=1.0)
     model = RegressModel()
     previous = 0
-    for k in range(4):
+    for k in range(leading):
         point = scenario.point(k * TEN_SECONDS, bench.next_id())
         _, previous = await take_point(bench, scenario, model, point, previous, f"point {k} ")
 
     # Place the jumped point's offset exactly jump above the next point's
-    stamp = scenario.point(4 * TEN_SECONDS, bench.next_id())
-    newest = scenario.point(5 * TEN_SECONDS, bench.next_id())
+    stamp = scenario.point(leading * TEN_SECONDS, bench.next_id())
+    newest = scenario.point((leading + 1) * TEN_SECONDS, bench.next_id())
     jumped = Point(stamp.x, ((newest.offset64 + jump + stamp.x) % STAMP_MOD) << 10, stamp.id)
     assert jumped.dy64(newest) == signed(jump, 54), "jumped point built wrongly"
     bench.log.info("jumped point %+d/64 ticks from the next point", jump)
@@ -543,7 +543,7 @@ async def run_offset_jump(dut, jump, skew, seed):
     line, previous = await take_point(bench, scenario, model, newest, previous, "next point ")
     assert all(p is not jumped for p in line.points), "the model kept the jumped point"
 
-    for k in range(6, 9):
+    for k in range(leading + 2, leading + 5):
         point = scenario.point(k * TEN_SECONDS, bench.next_id())
         _, previous = await take_point(bench, scenario, model, point, previous, f"point {k} ")
 
@@ -558,6 +558,13 @@ async def test_offset_drop_positive(dut):
 async def test_offset_drop_negative(dut):
     """An older point 2^31/64 ticks below the newest is dropped."""
     await run_offset_jump(dut, -OFFSET_DROP, -25e-6, 412)
+
+
+@cocotb.test()
+async def test_offset_drop_last_slot(dut):
+    """The jumped point in the last table slot is dropped at the next point's fit."""
+    # Seven points fill slots 0 to 6 after reset, so the jumped point lands in slot 7.
+    await run_offset_jump(dut, OFFSET_DROP, 25e-6, 415, leading=TABLE_DEPTH - 1)
 
 
 @cocotb.test()
@@ -664,6 +671,64 @@ async def test_close_points(dut):
     _, fit = await bench.point_and_fit(point, scenario.arrival(point))
     assert fit is not None, "no fit after the close points"
     check_fit(bench.log, fit, line, model, "after close points ")
+
+
+# Refit with no point left
+# Lower AGE_LIMIT this many cycles after the suspect point arrives. The first
+# pass has then summed all seven points (about 420 cycles) and the refit of
+# the older six has not started (about 1,140 cycles).
+REFIT_OLDER = 6
+REFIT_AGE_DELAY = 800
+REFIT_AGE_LIMIT = 1
+
+
+@cocotb.test()
+async def test_refit_all_aged(dut):
+    """A lowered AGE_LIMIT leaves no point for the refit after a suspect newest point, so the fit is dropped."""
+    bench = Bench(dut)
+    await bench.start()
+    scenario = Scenario(311, 0x7200_0000_0000, noise=1.0)
+    model = RegressModel()
+    previous = 0
+    for k in range(REFIT_OLDER):
+        point = scenario.point(k * TEN_SECONDS, bench.next_id())
+        _, previous = await take_point(bench, scenario, model, point, previous, f"point {k} ")
+
+    # Check that the model holds the newest point aside and that the lowered limit ages out the rest
+    suspect = scenario.point(REFIT_OLDER * TEN_SECONDS, bench.next_id(), error=40.0)
+    line = model.add(suspect)
+    assert model.suspect is suspect and len(line.points) == REFIT_OLDER, \
+        "premise: the newest point is a suspect"
+    ages = [-p.dx(suspect) for p in line.points]
+    assert min(ages) > REFIT_AGE_LIMIT * AGE_UNIT, f"premise: ages {ages} within the lowered limit"
+
+    # Lower the limit while the fit runs
+    fits = int(dut.fit_count.value)
+    drops = int(dut.drop_count.value)
+    await bench.set_local(scenario.arrival(suspect))
+    arrival = await bench.send(suspect)
+    await ClockCycles(dut.clk, REFIT_AGE_DELAY)
+    dut.cfg_age_limit.value = REFIT_AGE_LIMIT
+    await bench.settle()
+    got_fit = int(dut.fit_count.value) - fits
+    got_drop = int(dut.drop_count.value) - drops
+    bench.log.info("AGE_LIMIT %d from %d cycles after the point: %d fit(s), %d drop event(s)",
+                   REFIT_AGE_LIMIT, REFIT_AGE_DELAY, got_fit, got_drop)
+    assert got_fit == 0, f"a fit of {int(dut.fit_points.value)} points was delivered"
+    assert got_drop == 1, "no dropped event"
+    assert int(dut.drop_epoch.value) == bench.epoch and int(dut.drop_id.value) == suspect.id, \
+        "dropped event has the wrong epoch or id"
+    latency = (int(dut.drop_local.value) - arrival) % LOCAL_MOD
+    bench.log.info("drop latency %d cycles", latency)
+    assert latency <= APPLY_DELAY, f"drop event {latency} cycles after the point"
+
+    # Restore the limit: the older points are gone, and the suspect is let go at the next point
+    dut.cfg_age_limit.value = AGE_DEFAULT
+    for p in line.points:
+        model.remove(p)
+    point = scenario.point((REFIT_OLDER + 1) * TEN_SECONDS, bench.next_id())
+    line, rate = await take_point(bench, scenario, model, point, previous, "next point ")
+    assert len(line.points) == 1 and rate == previous, f"next fit n={len(line.points)} rate {rate}"
 
 
 # Rate out of the field

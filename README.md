@@ -128,7 +128,6 @@ finished detailed routing (see the known issues).
 | The one-tick pulse agreement is missed in the noisy single-hop run (12.9 ns against 12.5 ns). | With 20 ns RMS SFD noise the two nodes' network times differ by up to about 17.5 ns at an instant, while the mean errors meet their targets. The test stays in as a known issue. |
 | `make pnr` does not close the layout yet: no run has finished detailed routing, so there is no router DRC count of zero, no slack from extracted wires and no routed netlist for `make gatesim`. | On the release RTL the flow reached global routing with 19,630 cells (clock tree and 571 hold cells included) and 53% of the core in cells, with +0.21 ns worst setup slack at the slow corner and +0.16 ns worst hold slack at the fast corner on global-route estimates, and 1.10 ns of clock skew through the clock gates. Detailed routing left 25,692 violations after its first iteration and 13,999 after its second, and the third was not reducing them (13,820 at 70%), nearly all Metal2 spacing and shorts, because global routing had put almost every wire on Metal2 and Metal3. The run was stopped there. syn/fastroute.tcl, which keeps part of Metal2 and Metal3 free, was added after that run. A run with it spread the wire onto Metal4 and Metal5 and kept +0.11 ns of setup slack (slow) and +0.20 ns of hold slack (fast) at global routing, and detailed routing went from 12,789 to 5,431 to 4,978 violations in its first three iterations, still mostly Metal2 spacing and shorts. That run had not finished when this was written. |
 | cty_timebase is 1,013 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
-| Some reachable RTL branches are not covered. | The NODE_ID 0 seed of the LFSR, a range drop of the last table slot, a fit in which every point fails a range check, and an RX SFD meeting a TX start in one cycle (`make coverage` lists them). |
 | The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
 | The relay memory's refusal count runs across adoptions, so refusals of a restarted root followed by late copies after a second restart can add up to four and let a late copy be relayed again. | The late copies in that case break the lateness bound of the integration guide, so one relay per sequence holds under the stated conditions (doc/design_review.rst, L4). Restarting the count at every epoch would close it. |
 | The air model counts a relay under the root's restart count at the moment the relay ends. | A relay of an old sequence that ends just after the root's reset would count under the new run. The root restart test avoids that case and checks that it does. |
