@@ -626,11 +626,6 @@ module cty_regress_seq
     ctrl.q_sel = point_write ? Q_POINT_X : operands_q.q_sel;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) operands_q <= '{p_sel: P_ZERO, q_sel: Q_ZERO};
-    else operands_q <= operands_of(state_d);
-  end
-
   // Register the range checks and act on them one step later, so that the
   // adder only ever reaches flops. The step that a failed check lands in
   // runs no check of its own.
@@ -649,10 +644,12 @@ module cty_regress_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= IDLE;
+      operands_q     <= '{p_sel: P_ZERO, q_sel: Q_ZERO};
       refit_q        <= 1'b0;
       check_failed_q <= 1'b0;
     end else begin
       state_q        <= state_d;
+      operands_q     <= operands_of(state_d);
       refit_q        <= refit_d;
       check_failed_q <= check_failed_d;
     end
