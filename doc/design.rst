@@ -15,7 +15,7 @@ Units
      - job
    * - cty_timebase
      - local counter, network time with rate and slew, pending fit, lock,
-       compare channels, pulse output
+       compare channels, pulse output, TSCH time port
    * - cty_stamp
      - RX and TX SFD capture, TX time capture, frame tags, four-entry stamp
        queue, hand-over of the stamp of a good frame
@@ -38,6 +38,14 @@ cty_tsu instantiates the seven units and the reset synchronizer
 (cty_sync_rst) and contains only wiring. cty_pkg holds the widths, the time
 formats and one packed struct per transfer. cty_rf is the flop register
 file used by the regression table.
+
+The TSCH time port is wired from existing flops wherever one carries the
+value. The network time output is the integer part of nt_q, and the step
+strobe is the registered step event of cty_timebase, which is high in the
+first cycle of the stepped nt_q. The sync-frame strobe is the registered
+good-sync event that cty_stamp hands to cty_flood in cycle t + 2. Only the
+sync flag has a flop of its own in cty_timebase, loaded in every cycle with
+IN_SYNC or the root role of cty_flood.
 
 .. code-block:: text
 

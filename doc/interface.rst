@@ -105,6 +105,22 @@ All ports are synchronous to ``clk``. There is one clock domain.
      - out
      - 1
      - pulse output of compare channel 0
+   * - ``tsu_tsch_network_time``
+     - out
+     - 48
+     - whole ticks of network time, see "TSCH time port"
+   * - ``tsu_tsch_sync``
+     - out
+     - 1
+     - in sync or root, see "TSCH time port"
+   * - ``tsu_tsch_step``
+     - out
+     - 1
+     - strobe, first cycle of a stepped network time
+   * - ``tsu_tsch_sync_frame``
+     - out
+     - 1
+     - strobe, a sync frame was received
 
 Clock, reset and time conventions
 ---------------------------------
@@ -465,6 +481,64 @@ two ticks in one cycle, the test never misses C.
   written value. A channel that the write does not apply to fires as if
   there were no write.
 * A step disarms both channels, so re-arm them after TIME_STEP.
+
+TSCH time port
+--------------
+
+Four outputs give a TSCH scheduler the network time and the sync state of
+the node. Each is driven from a flop and is zero while the synchronized
+reset is asserted. The table gives the value of each output in a cycle c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value in cycle c
+   * - ``tsu_tsch_network_time``
+     - the whole ticks of the network time of cycle c, that is bits 47:0 of
+       the integer part of the network-time register in the same cycle
+       (the value a read of NT_LO and NT_HI would show)
+   * - ``tsu_tsch_step``
+     - high when cycle c is the first cycle of a stepped network time
+   * - ``tsu_tsch_sync``
+     - STATUS.IN_SYNC, or STATUS.ROLE equal to root, as they read in cycle
+       c − 1
+   * - ``tsu_tsch_sync_frame``
+     - high when cycle c is the second cycle after the last byte of a
+       received sync frame
+
+The network time output advances by 0, 1 or 2 ticks from one cycle to the
+next, except into a cycle in which ``tsu_tsch_step`` is high. After reset
+it equals the local time, because both are zero in the first cycle out of
+reset and advance by one tick per cycle until the first fit applies.
+
+A fit that applies while the node is unlocked, in the cycle with local time
+A, steps the network time (see "Fits and lock"). ``tsu_tsch_step`` is high
+for one cycle, in the cycle with local time A + 1, which is the first cycle
+that shows the stepped value. Every fit that raises TIME_STEP gives the
+strobe, also when the step leaves the network time on the line it was on,
+and the TIME_STEP bit is set one cycle after the strobe. A step happens
+before the first lock and after a relock, so the strobe never follows a
+cycle in which LOCKED was set.
+
+``tsu_tsch_sync`` follows the status bits one cycle later. A fit that locks
+in the cycle with local time A sets LOCKED and IN_SYNC from A + 1, and the
+flag rises at A + 2, one cycle after the step strobe. A relock whose access
+phase is in cycle R clears the flag from R + 2, and a fit with a phase
+alarm in cycle A from A + 2. At the root the flag stays high, also while a
+phase alarm from before keeps IN_SYNC low and in the one cycle in which a
+relock clears lock. Note that the flag can stay high while the block is
+disabled, because the timebase keeps its lock.
+
+For a frame whose last PSDU byte (the second FCS byte) is on the RX port in
+cycle t, ``tsu_tsch_sync_frame`` is high for one cycle, in cycle t + 2, when
+the frame is a sync frame as defined in "Frames" and enable is set in
+cycles t and t + 1. Cycle t + 2 is the cycle in which the flood protocol
+classifies the frame. The hop field, the acceptance table, the start-up
+and the stamp queue play no part, so a sync frame at or above HOP_LIMIT,
+one that carries the node's own ID as root, and one that the flood rules
+drop or ignore all give the strobe. A frame that fails its FCS, is
+truncated, has another length or does not match the template gives none.
 
 Flood protocol
 --------------

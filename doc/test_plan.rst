@@ -26,6 +26,10 @@ Benches
    * - ``dv/test_corners.py``
      - ``dv/tb/cty_tb_top.sv``, one node
      - as above
+   * - ``dv/test_time_port.py``
+     - ``dv/tb/cty_tb_top.sv``, one node
+     - as ``dv/test_collisions.py``, with every cycle of the TSCH time
+       port compared with the model
    * - ``dv/test_network.py``
      - ``dv/tb/cty_tb_top.sv``, up to five nodes
      - as above, with a connectivity matrix, CCA busy, loss and a host
@@ -406,6 +410,33 @@ Corner cases
        entries, tags, STAMP_OVERFLOW and FCS_ERROR against the queue model
        with each truncated entry freed in the cycle after the truncating SFD
 
+TSCH time port
+--------------
+
+Both tests sample the four outputs in every cycle, including the cycles
+in reset, and compare each cycle with ``dv/model/timeport.py``, which
+drives the flood model and follows the network-time line of each fit at
+rate zero with SLEW_MAX 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_time_port_steps_and_sync
+     - network time equal to local time until the first fit, the step
+       strobe of a one-point fit and of the locking fit, a locked fit
+       without a strobe, a relock of a follower and the step of the next
+       fit onto a jumped line, a phase alarm, the root role by timeout
+       while out of sync, a relock of the root, and a reset
+   * - test_time_port_sync_frames
+     - the sync-frame strobe for a data frame, a bad FCS, a wrong length, a
+       header mismatch, a short PHR, a truncated frame, the hop limit, the
+       node's own ID as root, an adopted root, a higher root, an older
+       sequence, enable cleared two, one and zero cycles before the last
+       byte and one cycle after it, a frame while disabled and a frame
+       classified in the start-up
+
 Regression unit
 ---------------
 
@@ -459,8 +490,13 @@ stamp queue (at most two pending RX and one pending TX entry, no pending
 entry lost), network time monotonic while locked, no stale-root point in
 the regression table, at most one committed relay per root and sequence,
 the relay memory against its own model in the checker (cleared by the
-fourth refusal in a row, with cover point c_memory_cleared), the fit arriving at least 200 cycles before its apply instant, and the APB
-protocol.
+fourth refusal in a row, with cover point c_memory_cleared), the fit arriving at least 200 cycles before its apply instant, the APB
+protocol, and the TSCH time port in cty_tsu_chk (network time equal to
+the register of the same cycle and advancing by at most two ticks except
+after a step strobe, the step only after an unlocked cycle and one cycle
+long, the sync flag one cycle behind IN_SYNC or the root role, the
+sync-frame strobe one cycle after a good sync verdict, all four quiet in
+reset).
 
 Formal
 ------

@@ -172,6 +172,13 @@ package cty_pkg;
     logic in_sync;
   } sync_state_t;
 
+  // Time port, timebase to the TSCH scheduler
+  typedef struct packed {
+    local_t network_time;
+    logic   sync;
+    logic   step;
+  } time_port_t;
+
   // TX request, flood to txins
   typedef struct packed {
     logic [NODE_ID_W-1:0] root;

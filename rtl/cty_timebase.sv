@@ -23,7 +23,8 @@ module cty_timebase
     output sync_state_t      timebase_flood_state,
     output timebase_status_t timebase_regs_status,
     output timebase_events_t timebase_regs_events,
-    output logic             timebase_pin_pulse
+    output logic             timebase_pin_pulse,
+    output time_port_t       timebase_tsch_time
 );
 
   // Slew term in 2^-40 tick: SLEW_MAX * 2^-24 needs 16 more bits and a sign
@@ -161,6 +162,7 @@ module cty_timebase
 
   timebase_events_t                                      events_q;
   logic                                                  applied_q;
+  logic                                                  tsch_sync_q;
   fit_ref_t                                              applied_fit;
   fit_ref_t                                              applied_fit_q;
 
@@ -480,16 +482,20 @@ module cty_timebase
   end
 
   // Register events and the fit outcome
+  // The step event is also the time-port strobe, so it lines up with the
+  // first stepped value of nt_q.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      events_q  <= '0;
-      applied_q <= 1'b0;
+      events_q    <= '0;
+      applied_q   <= 1'b0;
+      tsch_sync_q <= 1'b0;
     end else begin
       events_q.lock        <= locked_d && !locked_q;
       events_q.phase_alarm <= apply && locked_q && !error_ok;
       events_q.step        <= step;
       events_q.cmp_fire    <= cmp_fire;
       applied_q            <= apply;
+      tsch_sync_q          <= (locked_q && phase_ok_q) || flood_timebase_root;
     end
   end
 
@@ -518,6 +524,10 @@ module cty_timebase
   assign timebase_flood_state.in_sync = locked_q && phase_ok_q;
   assign timebase_regs_events = events_q;
   assign timebase_pin_pulse = pulse_q;
+
+  assign timebase_tsch_time.network_time = nt_q.tick;
+  assign timebase_tsch_time.sync = tsch_sync_q;
+  assign timebase_tsch_time.step = events_q.step;
 
   assign timebase_regs_status.locked = locked_q;
   assign timebase_regs_status.in_sync = locked_q && phase_ok_q;

@@ -32,7 +32,13 @@ module cty_tsu
     input  logic              radio_tsu_cca_abort,
 
     // Pulse output
-    output logic tsu_pin_pulse
+    output logic tsu_pin_pulse,
+
+    // TSCH time port
+    output logic [LOCAL_W-1:0] tsu_tsch_network_time,
+    output logic               tsu_tsch_sync,
+    output logic               tsu_tsch_step,
+    output logic               tsu_tsch_sync_frame
 );
 
   logic                            rst_sync_n;
@@ -53,6 +59,7 @@ module cty_tsu
   sync_state_t                     timebase_flood_state;
   timebase_status_t                timebase_regs_status;
   timebase_events_t                timebase_regs_events;
+  time_port_t                      timebase_tsch_time;
 
   rx_start_t                       stamp_rxparse_start;
   sync_rx_t                        stamp_flood_sync;
@@ -134,7 +141,8 @@ module cty_tsu
       .timebase_flood_state       (timebase_flood_state),
       .timebase_regs_status       (timebase_regs_status),
       .timebase_regs_events       (timebase_regs_events),
-      .timebase_pin_pulse         (tsu_pin_pulse)
+      .timebase_pin_pulse         (tsu_pin_pulse),
+      .timebase_tsch_time         (timebase_tsch_time)
   );
 
   // SFD capture and stamp queue
@@ -222,5 +230,13 @@ module cty_tsu
       .regress_all_fit       (regress_fit_event),
       .regress_regs_points   (regress_regs_points)
   );
+
+  // TSCH time port
+  // The sync-frame strobe is the registered good-sync event that cty_stamp
+  // hands to cty_flood, so it does not depend on the flood rules.
+  assign tsu_tsch_network_time = timebase_tsch_time.network_time;
+  assign tsu_tsch_sync = timebase_tsch_time.sync;
+  assign tsu_tsch_step = timebase_tsch_time.step;
+  assign tsu_tsch_sync_frame = stamp_flood_sync.valid;
 
 endmodule

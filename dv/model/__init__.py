@@ -16,4 +16,6 @@ Modules:
   status of one node.
 - flood (added by the network tests): flood rules and fit behaviour. It
   imports from the modules above and does not redefine frames or times.
+- timeport: `TimePort`, the four outputs of the TSCH time port cycle by
+  cycle, driven by a `FloodNode`.
 """

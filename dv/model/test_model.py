@@ -27,6 +27,7 @@ from dv.model.frames import SyncFields, Template, air_bytes, build_sync_psdu, co
 from dv.model.regmap import REGISTERS, check_header, field, place, timer_ticks, timer_units
 from dv.model.regs import RegisterModel, arm_after_write
 from dv.model.stampq import StampQueue
+from dv.model.timeport import TimePort, whole_ticks
 from dv.model.timing import (
     first_edge_at_or_after,
     inserted_time,
@@ -455,3 +456,41 @@ def test_refusal_count_survives_epochs():
     assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=4, hop=0)).relay_hop is None
     assert node.last_committed is None
     assert node.receive(now + 100, SyncFrame(src=0x11, root=0x11, seq=5, hop=0)).relay_hop == 1
+
+
+# TSCH time port
+def test_time_port_rules():
+    cfg = FloodConfig(node_id=0x40, sync_period=20 * UNIT_TICKS, root_timeout=40 * UNIT_TICKS)
+    port = TimePort(FloodNode(cfg), rx_latency=130)
+    template = Template.default()
+    offset = 5_000_000 << 16
+    port.set_enable(10, True)
+    assert port.network_time(500) == 500 and not port.sync(500)
+
+    def receive(sfd, hop=0, seq=1):
+        x = sfd * 64 - 7 - 130
+        psdu = build_sync_psdu(template, SyncFields(root=1, seq=seq, hop=hop, time=x * 1024 + offset))
+        last = sfd + len(psdu) + 1
+        port.frame(sfd, 7, last, rx_verdict(template, len(psdu), psdu))
+        return last
+
+    # Strobe a frame at the hop limit without a point
+    last = receive(1000, hop=8)
+    assert port.sync_frame(last + 2) and not port.sync_frame(last + 1) and port.flood.fit is None
+
+    # Step on one point at A + 1 without lock, then lock on the second and raise the flag a cycle later
+    last = receive(2000)
+    apply = last + APPLY_LATENCY
+    port.advance(apply + 10)
+    assert not port.step(apply) and port.step(apply + 1)
+    assert port.network_time(apply) == apply
+    assert port.network_time(apply + 1) == whole_ticks(apply + 1, offset)
+    assert not port.sync(apply + 10)
+    last = receive(apply + 100, seq=2)
+    apply = last + APPLY_LATENCY
+    port.advance(apply + 10)
+    assert port.step(apply + 1) and not port.sync(apply + 1) and port.sync(apply + 2)
+
+    # Clear the flag two cycles after a relock
+    port.relock(apply + 50)
+    assert port.sync(apply + 51) and not port.sync(apply + 52)

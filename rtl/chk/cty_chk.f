@@ -6,3 +6,4 @@ rtl/chk/cty_txins_chk.sv
 rtl/chk/cty_flood_chk.sv
 rtl/chk/cty_regress_chk.sv
 rtl/chk/cty_regs_chk.sv
+rtl/chk/cty_tsu_chk.sv

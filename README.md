@@ -46,6 +46,9 @@ time without ever stepping it backward once locked.
 - Two compare channels firing at the nearest edge, each armed or disarmed
   on its own through the SELECT bits of CMP_CTRL, a pulse output, a packed
   APB3 register map of 40 words and one interrupt line with 16 event bits
+- A time port for a TSCH scheduler, driven from flops: the whole ticks of
+  network time, a sync flag, a strobe in the first cycle of a stepped time
+  and a strobe two cycles after the last byte of a received sync frame
 - Register groups behind one wrapper whose synthesis view is the library
   clock gate, so the block needs no enable multiplexers
 
