@@ -34,7 +34,7 @@ package cty_tsch_pkg;
   localparam int unsigned HOP_MAX = 16;
   localparam int unsigned HOP_IDX_W = 4;
   localparam int unsigned HOP_LEN_W = 5;
-  localparam int unsigned CAND_MAX = 4;
+  localparam int unsigned CAND_MAX = 2;  // links of one slotframe on one timeslot offset
 
   // Queue and neighbors
   localparam int unsigned NUM_DESC = 4;
@@ -338,8 +338,10 @@ package cty_tsch_pkg;
     logic signed [NT_W-1:0]       corr_ticks;
   } ack_req_t;
 
+  // valid prepares a frame; send starts the prepared frame
   typedef struct packed {
     logic                  valid;
+    logic                  send;
     tx_source_e            source;
     logic [DESC_IDX_W-1:0] desc;
     ack_req_t              ack;
