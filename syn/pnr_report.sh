@@ -2,6 +2,8 @@
 # Layout results of one flow build
 
 set -euo pipefail
+here="$(cd "$(dirname "$0")" && pwd)"
+source "$here/openroad.sh"
 design="${1:-cty_tsu}"
 work="${2:?usage: pnr_report.sh DESIGN BUILD_FOLDER}"
 platform="$FLOW_HOME/platforms/ihp-sg13g2"
@@ -78,11 +80,7 @@ foreach corner {slow fast} {
 }
 TCL
 
-log="$(openroad -no_init -exit "$script" 2>&1)" || true
-if grep -qE "^\[ERROR|^Error" <<< "$log"; then
-  grep -E "^\[ERROR|^Error" <<< "$log" | head -5
-  fail "openroad error"
-fi
+run_openroad "$script" || fail "openroad error"
 
 # Print the figures, and fail on a missing figure or a negative result
 figures="$(grep '^PNRFIG cells ' <<< "$log")" || fail "no cell figures"

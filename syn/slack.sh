@@ -5,6 +5,7 @@ set -euo pipefail
 design="$1"
 netlist="$2"
 here="$(cd "$(dirname "$0")" && pwd)"
+source "$here/openroad.sh"
 platform="$FLOW_HOME/platforms/ihp-sg13g2"
 script="$(mktemp /tmp/cty_slack.XXXXXX.tcl)"
 trap 'rm -f "$script"' EXIT
@@ -60,11 +61,6 @@ puts "SLACK $design setup_slow [sta::format_time [sta::worst_slack_cmd max] 3] n
 TCL
 
 # Keep only the result line, and fail on any tool error
-log="$(openroad -no_init -exit "$script" 2>&1)" || true
-if grep -qE "^\[?ERROR|^Error" <<< "$log"; then
-  grep -E "^\[?ERROR|^Error" <<< "$log" | head -5
-  echo "SLACK $design failed: openroad error"
-  exit 1
-fi
+run_openroad "$script" || { echo "SLACK $design failed: openroad error"; exit 1; }
 grep -E "^SLACK $design " <<< "$log" || { echo "SLACK $design missing"; exit 1; }
 ! grep -q "^SLACK $design failed" <<< "$log"
