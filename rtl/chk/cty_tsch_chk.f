@@ -1,0 +1,3 @@
+rtl/chk/cty_chk_reset.sv
+rtl/chk/cty_tsch_mem_chk.sv
+rtl/chk/cty_tsch_regs_chk.sv
