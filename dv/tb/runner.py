@@ -43,6 +43,14 @@ def design_sources(checkers=True):
     return sources
 
 
+def tsch_design_sources(checkers=True):
+    """Sources of cty_tsch, with its bound checkers unless checkers is False."""
+    sources = read_filelist("rtl/cty_tsch.f")
+    if checkers:
+        sources += read_filelist("rtl/chk/cty_tsch_chk.f")
+    return sources
+
+
 def _fingerprint(toplevel, sources, parameters, args):
     digest = hashlib.sha256()
     digest.update(json.dumps([toplevel, sorted(parameters.items()), args]).encode())
@@ -147,6 +155,12 @@ def build_harness(build_dir, nodes):
     """Compile the multi-node harness with every checker bound."""
     sources = design_sources() + [ROOT / "dv" / "tb" / "cty_tb_top.sv"]
     return build("cty_tb_top", sources, Path(build_dir) / "sim", parameters={"NODES": nodes})
+
+
+def build_tsch_harness(build_dir, nodes):
+    """Compile the TSCH harness with every checker bound."""
+    sources = tsch_design_sources() + [ROOT / "dv" / "tb" / "cty_tsch_tb_top.sv"]
+    return build("cty_tsch_tb_top", sources, Path(build_dir) / "sim", parameters={"NODES": nodes})
 
 
 def run_case(bench, test_module, testcase, build_dir, toplevel="cty_tb_top", seed=1,
