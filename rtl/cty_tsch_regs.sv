@@ -318,7 +318,8 @@ module cty_tsch_regs
   logic [WORD_W-1:0] word_q;
   logic mapped_q;
   logic ram_q;
-  logic read_q;
+  logic read_setup;
+  logic [NUM_WORDS-1:0] read_select_q;
   logic pready_q;
 
   ram_state_e ram_state_q;
@@ -383,6 +384,7 @@ module cty_tsch_regs
   assign read_en    = access && !pwrite && mapped_q && !ram_q;
   assign upper_zero = paddr[RAM_BIT-1:WORD_LSB+WORD_W] == '0;
   assign word_index = paddr[WORD_LSB+WORD_W-1:WORD_LSB];
+  assign read_setup = psel && !pwrite && !(penable && pready_q) && !paddr[RAM_BIT] && upper_zero;
 
   // Ready after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -399,12 +401,10 @@ module cty_tsch_regs
       word_q   <= '0;
       mapped_q <= 1'b0;
       ram_q    <= 1'b0;
-      read_q   <= 1'b0;
     end else begin
       word_q   <= word_index;
       mapped_q <= paddr[RAM_BIT] || (upper_zero && MAPPED[word_index]);
       ram_q    <= paddr[RAM_BIT];
-      read_q   <= psel && !pwrite && !(penable && pready_q);
     end
   end
 
@@ -743,10 +743,24 @@ module cty_tsch_regs
     read_words[WORD_RX_FULL] = APB_DATA_W'(rx_regs_full);
   end
 
-  // Select read data by the registered word index
+  // Select the word of a read by a one-hot flag from the setup phase
+  // An AND-OR over registered flags maps to fewer cells than a multiplexer
+  // on the word index. The data itself is taken in the access phase, so a
+  // read right after a command sees its effect.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_select_q <= '0;
+    end else begin
+      read_select_q <= '0;
+      if (read_setup) read_select_q[word_index] <= MAPPED[word_index];
+    end
+  end
+
   always_comb begin
     read_data = '0;
-    if (read_q && mapped_q && !ram_q) read_data = read_words[word_q];
+    for (int unsigned word = 0; word < NUM_WORDS; word++) begin
+      if (MAPPED[word] && read_select_q[word]) read_data = read_data | read_words[word];
+    end
   end
 
   // Drive the response
