@@ -1111,8 +1111,8 @@ Registers
 Registers are 32 bits wide. An access to an address below 0x800 that is not
 listed gives PSLVERR, reads zero and changes nothing. PADDR[1:0] are
 ignored. Register accesses complete without wait states. A RAM window
-access waits for the packet RAM: pready is low for one to four cycles of
-its access phase. Reserved bits read as zero and ignore writes, and writes
+access waits for the packet RAM: pready is low for up to three cycles of
+the access phase of a write and for one to four cycles of a read. Reserved bits read as zero and ignore writes, and writes
 to read-only fields are ignored. A write sets all writable fields of the
 word at once.
 

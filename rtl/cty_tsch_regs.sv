@@ -223,7 +223,7 @@ module cty_tsch_regs
   // Stored bits and reset value of every configuration word
   function automatic logic [APB_DATA_W-1:0] stored_bits(logic [WORD_W-1:0] word);
     case (word)
-      WORD_CTRL: return 32'h0000_000F;
+      WORD_CTRL: return 32'h0000_000E;
       WORD_IRQ_ENABLE: return (1 << NUM_IRQ) - 1;
       WORD_START_ASN_LO: return '1;
       WORD_START_ASN_HI: return (1 << (ASN_W - APB_DATA_W)) - 1;
@@ -263,7 +263,7 @@ module cty_tsch_regs
       WORD_HOP_LEN: return 1;
       WORD_CSMA:
       return APB_DATA_W'(csma_t
-'{sync_hold_max: 8, sync_be: 2, max_retries: 3, max_be: 7, min_be: 1}
+'{sync_hold_max: 64, sync_be: 2, max_retries: 3, max_be: 7, min_be: 1}
       );
       WORD_US_TICKS: return 80;
       WORD_BYTE_TICKS: return 2560;
@@ -333,6 +333,7 @@ module cty_tsch_regs
   // Reserved bits of a written word are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   ctrl_word_t ctrl_wdata;
+  logic run_q;
   sf_ctrl_word_t sf_ctrl_wdata;
   desc_status_word_t desc_status_wdata;
   ctrl_word_t ctrl;
@@ -488,20 +489,28 @@ module cty_tsch_regs
   end
 
   // Decide the slot and schedule commands in the access phase
-  // RUN starts only a stopped schedule and clearing it stops only a running
-  // or pending one, so rewriting CTRL for SCAN or CCA_EN sends no command.
+  // A command is a change of RUN as it reads, so rewriting CTRL for SCAN or
+  // CCA_EN sends none. An enable change compares with the walker's state,
+  // because a schedule error stops a walker with ENABLE still set.
   always_comb begin
-    slot_cmd_d.run = config_write[WORD_CTRL] && ctrl_wdata.run && !slot_all_state.running &&
-        !slot_all_state.pending;
-    slot_cmd_d.stop = config_write[WORD_CTRL] && !ctrl_wdata.run &&
-        (slot_all_state.running || slot_all_state.pending);
+    slot_cmd_d.run  = config_write[WORD_CTRL] && ctrl_wdata.run && !run_q;
+    slot_cmd_d.stop = config_write[WORD_CTRL] && !ctrl_wdata.run && run_q;
     for (int unsigned sf = 0; sf < NUM_SLOTFRAMES; sf++) begin
       sched_cmd_d.enable_write[sf] = config_write[int'(WORD_SF0_CTRL)+SF_STRIDE*sf] &&
-          (sf_ctrl_wdata.enable != config_q[int'(WORD_SF0_CTRL)+SF_STRIDE*sf][0]);
+          (sf_ctrl_wdata.enable != sched_regs_status.active[sf]);
       sched_cmd_d.size_write[sf] = config_write[int'(WORD_SF0_SIZE)+SF_STRIDE*sf];
       sched_cmd_d.swap[sf] = config_write[int'(WORD_SF0_CTRL)+SF_STRIDE*sf] && sf_ctrl_wdata.swap;
     end
     sched_cmd_d.hop_len_write = config_write[WORD_HOP_LEN];
+  end
+
+  // Hold RUN, which the slot clock clears when it refuses or loses a start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_q <= 1'b0;
+    else if (slot_regs_events.run_refused || slot_regs_events.start_late ||
+             slot_regs_events.time_lost)
+      run_q <= 1'b0;
+    else if (config_write[WORD_CTRL]) run_q <= ctrl_wdata.run;
   end
 
   // Register the command strobes
@@ -692,6 +701,7 @@ module cty_tsch_regs
         pending: slot_all_state.pending,
         running: slot_all_state.running
     };
+    read_words[WORD_CTRL][0] = run_q;
     read_words[WORD_IRQ_STATUS] = APB_DATA_W'(irq_status_q);
     read_words[WORD_ASN_LO] = slot_all_state.asn[APB_DATA_W-1:0];
     read_words[WORD_ASN_HI] = APB_DATA_W'(asn_hi_q);
