@@ -28,7 +28,7 @@ TsuSource(node)
 import random
 from dataclasses import dataclass, field
 
-from cocotb.triggers import Event
+from cocotb.triggers import Event, SimTimeoutError, with_timeout
 
 from dv.model.crc import fcs_ok
 
@@ -253,10 +253,11 @@ class Air:
             corrupt = self.one_shot_corrupt.pop(key, None)
             node.rx.arrival(frame, corrupt)
         for waiter in list(self.waiters):
-            tx, event = waiter
+            tx, event, found = waiter
             if tx is None or tx == frame.tx:
                 self.waiters.remove(waiter)
-                event.set(frame)
+                found.append(frame)
+                event.set()
 
     def inject(self, rx, psdu, channel, sfd_fs, byte_periods=None):
         """Deliver a frame from a virtual sender to node rx."""
@@ -278,11 +279,17 @@ class Air:
         for node in self.env.nodes:
             node.rx.frame_ended(frame)
 
-    async def wait_frame(self, tx=None):
-        event = Event()
-        self.waiters.append((tx, event))
-        await event.wait()
-        return event.data
+    async def wait_frame(self, tx=None, timeout_ticks=40_000):
+        """Next frame that goes on air (from node tx), or AssertionError after timeout_ticks."""
+        event, found = Event(), []
+        waiter = (tx, event, found)
+        self.waiters.append(waiter)
+        try:
+            await with_timeout(event.wait(), timeout_ticks * TICK_FS, "fs")
+        except SimTimeoutError:
+            self.waiters.remove(waiter)
+            raise AssertionError(f"no frame from node {tx} on air within {timeout_ticks} ticks") from None
+        return found[0]
 
 
 @dataclass
