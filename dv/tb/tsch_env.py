@@ -68,6 +68,7 @@ class TschNode:
         self.report_tsu_sync_frames = True
         self.irq_value = 0
         self.apb_waits = []
+        self.apb_log = []
         self.on_edge = []
         self.completed_rx = []
         self.reset_errors = []
@@ -243,6 +244,7 @@ class TschNode:
             h["penable"].value = 0
             h["pwrite"].value = 0
         self.apb_waits.append((offset, waits))
+        self.apb_log.append((offset, waits, write))
         return result[0], result[1], waits
 
     async def read_raw(self, offset):
@@ -379,6 +381,12 @@ class TschEnv:
 
     async def start(self, sync=True):
         dut = self.dut
+
+        # hold instances without a node in reset with a stopped clock
+        for i in range(len(dut.clk)):
+            if i >= len(self.nodes):
+                dut.clk[i].value = 0
+                dut.rst_n[i].value = 0
         for node in self.nodes:
             i = node.index
             for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "tb_sync", "tb_sync_frame",

@@ -130,11 +130,14 @@ async def test_reset_first_cycle(dut):
     # RAM window access in the first cycle after a reset
     dut._log.info("reset, then a RAM window write in the first cycle")
     await node.reset(cycles=5)
-    _, error, waits = await node.access(0x800 + 4 * 300, True, 0xA5A55A5A, now=True)
-    assert not error and 1 <= waits <= 4, f"RAM write waited {waits} cycles"
+    _, error, write_waits = await node.access(0x800 + 4 * 300, True, 0xA5A55A5A, now=True)
+    assert not error
     assert await node.ram_read(300) == 0xA5A55A5A
     assert await node.irq_status() == 0
     env.check_clean()
+
+    # checked last, so that the checks above run whatever the wait
+    assert 1 <= write_waits <= 4, f"RAM write in the first cycle waited {write_waits} cycles, not 1 to 4"
     dut._log.info("reset checks passed")
 
 
@@ -223,8 +226,11 @@ async def test_ram_window(dut):
     # bytes and unaligned addresses
     await node.access(0x800 + 4 * 7 + 3, True, 0x01020304)
     assert await node.ram_read(7) == 0x01020304
+    for kind in ("write", "read"):
+        waits = [wait for offset, wait, write in node.apb_log if offset >= 0x800 and write == (kind == "write")]
+        dut._log.info("RAM window %s waits: min %d, max %d over %d accesses", kind, min(waits), max(waits),
+                      len(waits))
     waits = [wait for offset, wait in node.apb_waits if offset >= 0x800]
-    dut._log.info("RAM window waits: min %d, max %d over %d accesses", min(waits), max(waits), len(waits))
     assert 1 <= min(waits) and max(waits) <= 4, f"RAM window waits {min(waits)} to {max(waits)}"
     env.check_clean()
 
