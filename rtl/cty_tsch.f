@@ -10,6 +10,7 @@ rtl/cty_tsch_sched.sv
 rtl/cty_tsch_txq.sv
 rtl/cty_tsch_seq.sv
 rtl/cty_tsch_tx.sv
+rtl/cty_tsch_rx_buf.sv
 rtl/cty_tsch_rx.sv
 rtl/cty_tsch_regs.sv
 rtl/cty_tsch.sv
