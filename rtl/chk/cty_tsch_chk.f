@@ -2,3 +2,4 @@ rtl/chk/cty_chk_reset.sv
 rtl/chk/cty_tsch_mem_chk.sv
 rtl/chk/cty_tsch_regs_chk.sv
 rtl/chk/cty_tsch_rx_chk.sv
+rtl/chk/cty_tsch_txq_chk.sv
