@@ -724,6 +724,17 @@ A 6-bit counter runs the start-up after enable. The LFSR steps in every
 start-up cycle and the sync input is ignored while the counter is not zero,
 so no relay draw can meet a start-up step.
 
+Relay memory
+~~~~~~~~~~~~
+
+The relay memory is the root and sequence of the last committed relay (one
+gated group, loaded at the commit), a known flag and a 2-bit refusal count.
+A committed relay and a taken sync that the memory allows clear the count.
+So does every epoch step, which is the enable of the epoch register, and a
+refused sync in that cycle (an adoption) loads the count with one. The
+known flag is cleared by a refused take while the count holds three and
+the epoch does not step, so only refusals within one epoch add up.
+
 Register groups
 ~~~~~~~~~~~~~~~
 

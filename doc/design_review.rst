@@ -257,8 +257,8 @@ of the reworked block.
      - The memory counts the syncs it refuses, and the fourth refusal in
        a row clears it, so A relays again from the fifth sync of R that it
        takes. A late copy is relayed twice only after four refusals in a
-       row, which late copies alone reach only against the lateness bound
-       (see L4).
+       row within one epoch, which late copies alone reach only against the
+       lateness bound (see L4).
      - test_network: test_root_restart_chain,
        test_restart_fifth_sync_relayed, test_three_refusals_then_newer;
        flood checker a_relay_memory and c_memory_cleared; make formal
@@ -514,10 +514,16 @@ software change one compare channel without a read-modify-write.
        four and clear the memory, and a third late copy is relayed again.
        The text claimed that four late copies in a row were needed.
      - low
-     - The claim now says that the count runs across adoptions. The late
-       copies in the case break the first integrator condition, so safety
-       under the stated conditions is unchanged.
-     - reasoning only
+     - Every epoch step now starts the count again, and the refusal of a
+       sync that adopts a root is the first of its epoch, so only four
+       refusals within one adoption clear the memory. In the case the count
+       stands at two when the second timeout starts a new epoch, the three
+       late copies reach three, and none is relayed again.
+     - test_network: test_refusal_count_restarts_at_epoch (failed on the
+       earlier RTL with sequence 40 relayed twice); flood checker
+       a_refusal_count and c_count_restarted; make formal (cty_flood, count
+       against its rule); model/flood_msgs.m; dv/model/test_model.py:
+       test_refusal_count_restarts_at_epochs
    * - L5
      - Software that wrote CMP_CTRL = 0x5 (ARM0 and a reserved bit)
        disarmed channel 1 before the change and leaves it alone after it.

@@ -695,7 +695,8 @@ accepted or adopted sync of the remembered root whose sequence is not newer
 than the remembered one in the serial sense above, and a refused sync
 schedules no relay. The test is made in the classification cycle against
 the memory of that cycle, and it does not depend on the hop limit. A reset
-clears the memory, and so does the fourth refusal in a row (see below).
+clears the memory, and so does the fourth refusal in a row within one
+epoch (see below).
 Epochs, role changes and enable do not touch it. Within one root a node
 therefore never relays a sequence twice, however late a copy of it arrives,
 provided that the root's sequence has advanced by less than 32,768 since
@@ -724,15 +725,16 @@ since its reset, and one relay per sequence holds for each run. The two
 conditions above concern late copies within a run.
 A node tells such a restart from late copies by the number of refusals in a
 row. It counts the syncs that the memory refuses, and the fourth refusal in
-a row clears the memory, so the next sync of that root that the node
-accepts or adopts is not refused. The fourth refused sync itself gets no
-relay. An accepted or adopted sync that the memory does not refuse, a
-committed relay and a reset start the count again. Epochs, role changes and
-enable do not touch the count, and neither does a sync that is ignored,
-dropped or only changes the parent. A sync classified in the cycle before a
-relay is committed is tested against the memory before that relay, and the
-commit starts the count again, so a refusal in that cycle neither counts
-nor clears the memory.
+a row within one epoch clears the memory, so the next sync of that root
+that the node accepts or adopts is not refused. The fourth refused sync
+itself gets no relay. An accepted or adopted sync that the memory does not
+refuse, a committed relay, every new epoch and a reset start the count
+again. A sync that adopts a root starts a new epoch, and its refusal is the
+first of that epoch. Setting enable does not touch the count, and neither
+does a sync that is ignored, dropped or only changes the parent. A sync
+classified in the cycle before a relay is committed is tested against the
+memory before that relay, and the commit starts the count again, so a
+refusal in that cycle neither counts nor clears the memory.
 
 Within one adoption of a root every accepted sequence is newer than the one
 before. A sync of the remembered root is therefore refused only in a later
@@ -740,17 +742,19 @@ adoption of that root than the one in which the node committed the
 remembered relay (after a timeout, with enable cleared, or through another
 root), or when the root's sequence has advanced by 32,768 or more since
 that relay. A node that adopts a restarted root relays again at the latest
-from the fifth sync of that root that it accepts or adopts, when it
-accepts no sync of another root in between. A node k hops from the root
-first hears the restarted root's sync 4(k − 1) + 1 and relays from sync
-4k + 1, so a mesh of depth D is relaying again after 4D + 1 sync periods
+from the fifth sync of that root that it accepts or adopts in one epoch,
+that is with no timeout, disable or sync of another root in between. A
+node k hops from the root first hears the restarted root's sync
+4(k − 1) + 1 and relays from sync 4k + 1, so a mesh of depth D is relaying again after 4D + 1 sync periods
 when none is lost. Note that a locked follower takes the restarted root's
 network time, which starts again near zero, as a phase error, and that it
 relays only after your software has answered PHASE_ALARM with a relock (see
-"Relock and the phase alarm"). The count runs across adoptions, so a late
-copy can be relayed a second time after refusals of a restarted root and
-then of late copies add up to four, which the first condition above rules
-out for the late copies.
+"Relock and the phase alarm"). Because every epoch starts the count
+again, only four refusals within one adoption of the remembered root clear
+the memory. Under the two conditions above no copy is taken in a later
+adoption than the relay it repeats, so late copies are never refused, and
+the refusals that clear the memory come from a restarted root or from a
+sequence that has advanced by 32,768 or more.
 
 A CCA abort retries the same frame after a new backoff. The retry is
 decided, and its backoff drawn and counted, from the cycle after the one in

@@ -256,6 +256,12 @@ Network and accuracy
      - after three refused late copies a newer sequence is relayed and
        starts the refusal count again, so three more late copies after a
        second timeout are refused and no sequence is relayed twice
+   * - test_refusal_count_restarts_at_epoch
+     - a node relays sequences 39 and 40 and times out, refuses sequences
+       1 and 2 of the restarted root and times out again, then refuses late
+       copies of 38 to 40 in the new epoch: the two earlier refusals do
+       not count, so 40 is not relayed a second time, and 41 is relayed
+       once (review item L4)
    * - test_root_restart_chain
      - a chain in which only the root is root-eligible: the root is reset
        after the first follower relayed 16 or more sequences and kept
@@ -490,7 +496,8 @@ stamp queue (at most two pending RX and one pending TX entry, no pending
 entry lost), network time monotonic while locked, no stale-root point in
 the regression table, at most one committed relay per root and sequence,
 the relay memory against its own model in the checker (cleared by the
-fourth refusal in a row, with cover point c_memory_cleared), the fit arriving at least 200 cycles before its apply instant, the APB
+fourth refusal in a row within one epoch, with cover points c_memory_cleared
+and c_count_restarted, and the count itself in a_refusal_count), the fit arriving at least 200 cycles before its apply instant, the APB
 protocol, and the TSCH time port in cty_tsu_chk (network time equal to
 the register of the same cycle and advancing by at most two ticks except
 after a step strobe, the step only after an unlocked cycle and one cycle
@@ -560,7 +567,7 @@ every simulation.
        retries of that frame after a CCA abort; the relay memory and its
        refusal count equal a model of the rule of the interface
        specification, so the memory is cleared exactly at the fourth
-       refusal in a row; a point follows a taken sync in the next cycle and
+       refusal in a row within one epoch; a point follows a taken sync in the next cycle and
        carries the epoch of that sync and the current epoch
      - smtbmc yices
      - unbounded (k-induction, 4 steps)
@@ -576,7 +583,7 @@ cty_stamp_chk, a_verdict_found, a_pending_kept, a_fcs_fail_frees,
 a_ready_kept, a_ready_written, a_head_oldest, a_rx_allocated and
 a_tx_allocated; in cty_timebase_chk, a_no_step_locked, a_nt_forward and
 a_lock_kept; and in cty_flood_chk, a_one_relay_commit, a_relay_memory,
-a_relay_seq_newer, a_point_epoch and a_point_take_epoch.
+a_relay_seq_newer, a_refusal_count, a_point_epoch and a_point_take_epoch.
 
 The harnesses assume only what the interface specification guarantees at
 the unit's inputs, with these exceptions and reductions:
@@ -644,13 +651,17 @@ Each bench prints its coverage at the end of the run.
 Coverage
 --------
 
-``make coverage`` runs the whole suite again with Verilator's line and user
-coverage compiled in (``CTY_COVERAGE`` set), and then runs
-``scripts/coverage.py``. Every bench is built afresh in ``build/coverage``,
-so a normal test build is never reused. The script merges the
-``coverage.dat`` of every run with ``verilator_coverage``, keeps the points
-of the files in ``rtl/cty_tsu.f``, and has ``verilator_coverage --report
-summary`` count the points of each unit and of the whole block. The
+``make coverage`` runs the whole suite with Verilator's line and user
+coverage compiled in (``CTY_COVERAGE`` set) and every checker bound, and
+then runs ``scripts/coverage.py``. Every bench is built afresh in
+``build/coverage``, so a normal test build is never reused. The run also
+writes its test results to ``build/coverage/test-results.xml`` and the
+pytest status to ``build/coverage/test-status``, and ``.ci/run`` counts the
+tests and the known issues from them, so CI runs the suite once. The
+script merges the ``coverage.dat`` of every run with ``verilator_coverage``,
+keeps the points of the files in ``rtl/cty_tsu.f``, and has
+``verilator_coverage --report summary`` count the points of each unit and
+of the whole block. The
 checkers in ``rtl/chk`` and the testbench are not counted. It also sums the
 cover point bins of every bench from ``build/coverage/<bench>/sim/coverage.yml``.
 A failing test fails the target after the report is printed. To report on
@@ -807,8 +818,9 @@ freedom and that the network drains. ``make model`` runs it a second time
 with copies of the remembered root allowed to arrive however late while
 that root is remembered, and with one timeout, which checks the claim that
 the relay memory alone protects one root. The model clears the memory at
-the second refusal in a row instead of the fourth, because two syncs in a
-run give at most two refusals in a row. Its cover point "memory cleared by
+the second refusal in a row within one epoch instead of the fourth,
+because two syncs in a run give at most two refusals in a row, and every
+new epoch starts the count again. Its cover point "memory cleared by
 refusals" must be hit in the run with late copies. A root that restarts
 from reset does not fit the model, since it would need reset and at least
 five syncs after the restart, so the four refusals and the relay that
@@ -828,16 +840,16 @@ used.
      - time
      - result
    * - flood_msgs
-     - newer only, cleared at two refusals
+     - newer only, cleared at two refusals in one epoch
      - lateness bound, any number of timeouts
-     - 719,100
-     - 57 s
+     - 717,483
+     - 54 s
      - pass
    * - flood_msgs_late
-     - newer only, cleared at two refusals
+     - newer only, cleared at two refusals in one epoch
      - late copies of the remembered root, one timeout
      - 1,165,126
-     - 114 s
+     - 108 s
      - pass
    * - fit_pipeline
      -
@@ -846,16 +858,16 @@ used.
      - 1 s
      - pass
    * - flood_msgs, by hand
-     - equality, cleared at two refusals
+     - equality, cleared at two refusals in one epoch
      - late copies of the remembered root, one timeout
-     - 168,685
-     - 7 s
+     - 274,299
+     - 13 s
      - second relay of one root and sequence
    * - flood_msgs, by hand
-     - equality, cleared at two refusals
+     - equality, cleared at two refusals in one epoch
      - lateness bound, any number of timeouts
-     - 761,784
-     - 51 s
+     - 761,026
+     - 58 s
      - pass
 
 The two runs by hand set RELAY_MEMORY_NEWER to false. The first fails with

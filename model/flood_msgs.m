@@ -36,8 +36,9 @@ const
   -- the remembered one. False gives the earlier rule, which refused only the
   -- remembered sequence itself.
   RELAY_MEMORY_NEWER: true;
-  -- Clear the relay memory at this many refusals in a row. The RTL clears it
-  -- at the fourth, but two syncs in a run give at most two in a row.
+  -- Clear the relay memory at this many refusals in a row within one epoch.
+  -- The RTL clears it at the fourth, but two syncs in a run give at most two
+  -- in a row.
   REFUSALS_TO_CLEAR: 2;
   -- Exempt copies of the remembered root from the lateness bound, so they
   -- can arrive however late while that root is remembered, as the
@@ -229,10 +230,11 @@ begin
   node[n].relay_is_sync := false;
 end;
 
--- Start a new epoch
+-- Start a new epoch, and with it a new count of refusals
 procedure new_epoch(n: node_t);
 begin
   drop_relay(n);
+  node[n].refusals := 0;
   node[n].fit_busy := false;
   undefine node[n].fit_ghost;
   node[n].points := 0;

@@ -618,10 +618,10 @@ module cty_flood
   logic relay_forget;
 
   assign relay_commit = request_taken && (role_q != ROLE_ROOT);
-  // Forget the relay at the fourth refusal in a row, because a root that
-  // restarted from reset sends sequences that the memory would refuse for up
-  // to half the sequence space.
-  assign relay_forget = sync_take && relay_repeat && (&refusals_q);
+  // Forget the relay at the fourth refusal in a row of one epoch, because a
+  // restarted root sends sequences that the memory would refuse for up to half
+  // the sequence space. An adoption is an epoch step and starts a new count.
+  assign relay_forget = sync_take && relay_repeat && !epoch_step && (&refusals_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -633,14 +633,18 @@ module cty_flood
     end
   end
 
-  // Count refusals since the last allowed sync or committed relay
+  // Count refusals since the last allowed sync, committed relay or epoch step
+  // The refusal of an adopting sync is the first of its epoch, so the count
+  // of late copies never carries over from an earlier adoption.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refusals_q <= '0;
     end else if (relay_commit || (sync_take && !relay_repeat)) begin
       refusals_q <= '0;
     end else if (sync_take) begin
-      refusals_q <= refusals_q + 1'b1;
+      refusals_q <= epoch_step ? REFUSAL_W'(1) : refusals_q + 1'b1;
+    end else if (epoch_step) begin
+      refusals_q <= '0;
     end
   end
 

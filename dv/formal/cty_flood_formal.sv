@@ -112,17 +112,19 @@ module cty_flood_formal
     end
   end
 
-  // Model the relay memory and its refusal count
+  // Model the relay memory and its refusal count, which every epoch step starts again
   logic                 memory_known_q;
   logic [NODE_ID_W-1:0] memory_root_q;
   logic [    SEQ_W-1:0] memory_seq_q;
   logic [          1:0] memory_refusals_q;
+  logic [          1:0] memory_refusals;
   logic [    SEQ_W-1:0] sync_gap;
   logic                 sync_refused;
 
   assign sync_gap = stamp_flood_sync.fields.seq - memory_seq_q;
   assign sync_refused = u_flood.sync_take && memory_known_q &&
       (stamp_flood_sync.fields.root == memory_root_q) && ((sync_gap == '0) || sync_gap[SEQ_W-1]);
+  assign memory_refusals = u_flood.epoch_step ? 2'd0 : memory_refusals_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,9 +138,9 @@ module cty_flood_formal
       memory_seq_q      <= flood_txins_req.seq;
       memory_refusals_q <= '0;
     end else if (sync_refused) begin
-      if (memory_refusals_q == 2'd3) memory_known_q <= 1'b0;
-      memory_refusals_q <= memory_refusals_q + 1'b1;
-    end else if (u_flood.sync_take) begin
+      if (memory_refusals == 2'd3) memory_known_q <= 1'b0;
+      memory_refusals_q <= memory_refusals + 1'b1;
+    end else if (u_flood.sync_take || u_flood.epoch_step) begin
       memory_refusals_q <= '0;
     end
   end

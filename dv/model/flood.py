@@ -341,6 +341,7 @@ class FloodNode:
 
     def _new_epoch(self):
         self.epoch = (self.epoch + 1) & 0xFF
+        self.refusals = 0
         self.table_points = 0
         self.points_from_root = 0
         self.timebase.drop_stale(self.epoch)
@@ -548,8 +549,10 @@ class FloodNode:
     def judge_relay(self, now, frame):
         """Judge an accepted sync by the relay memory, counting the refusals in a row.
 
-        The fourth refusal in a row clears the memory, because a root that
-        restarted from reset sends sequences older than the remembered one.
+        The fourth refusal in a row within one epoch clears the memory,
+        because a root that restarted from reset sends sequences older than
+        the remembered one. Every epoch starts the count again, and the
+        refusal of the sync that adopts a root is the first of its epoch.
         The memory judges every accepted sync, whether or not the hop limit
         leaves it a relay.
         """

@@ -436,7 +436,7 @@ def test_refusal_count_restarted_by_other_root_and_commit():
     assert node.refusals == 0 and node.last_committed == (0x11, 40)
 
 
-def test_refusal_count_survives_epochs():
+def test_refusal_count_restarts_at_epochs():
     node = FloodNode(restart_config())
     node.enable(0)
     now = relay_sequences(node, 0x11, range(38, 41), 1000)
@@ -444,18 +444,26 @@ def test_refusal_count_survives_epochs():
     for seq in (1, 2):
         node.receive(now, SyncFrame(src=0x11, root=0x11, seq=seq, hop=0))
         now += 100
+    assert node.refusals == 2
 
-    # Keep the count across a disable, and across a timeout after the enable
+    # Start the count again at a disable, and count the adopting sync as the first of its epoch
     node.disable(now)
     node.enable(now + 10)
     now += 10 + START_UP_STEPS + 10
-    assert node.refusals == 2
+    assert node.refusals == 0
     assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=3, hop=0)).row == Row.ADOPT
+    assert node.refusals == 1
+
+    # Start it again at a timeout, then clear the memory at the fourth refusal of one epoch
     now = time_out(node, now)
+    assert node.refusals == 0
+    for seq in (4, 5, 6):
+        assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=seq, hop=0)).relay_hop is None
+        now += 100
     assert node.refusals == 3 and node.last_committed == (0x11, 40)
-    assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=4, hop=0)).relay_hop is None
+    assert node.receive(now, SyncFrame(src=0x11, root=0x11, seq=7, hop=0)).relay_hop is None
     assert node.last_committed is None
-    assert node.receive(now + 100, SyncFrame(src=0x11, root=0x11, seq=5, hop=0)).relay_hop == 1
+    assert node.receive(now + 100, SyncFrame(src=0x11, root=0x11, seq=8, hop=0)).relay_hop == 1
 
 
 # TSCH time port

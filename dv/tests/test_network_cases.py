@@ -2234,6 +2234,49 @@ async def test_three_refusals_then_newer(dut):
     findings.done()
 
 
+@cocotb.test(**TIMEOUT)
+async def test_refusal_count_restarts_at_epoch(dut):
+    """Refusals of a restarted root and late copies after a second timeout do not add up, so no copy is relayed twice."""
+    env, cfg, node, mapping = await directed_setup(dut, 187, ppm=88.0, irq_names=())
+    findings = Findings(dut._log)
+    target = DirectedNode(env, 0, cfg, mapping)
+    follower = TxFollower(target)
+    root = VirtualRoot(env, 0x0011, address=0x0111)
+    template = template_for(cfg.node_id)
+
+    # Relay sequences 39 and 40, then time out
+    sent = await relay_and_time_out(target, root, [38, 39, 40])
+    assert sent == [39, 40], f"relayed sequences {sent}"
+
+    # Refuse sequences 1 and 2 of the restarted root, then time out again
+    env.air.root_restarted(root.root_id)
+    await deliver_each(target, root, [1, 2], relayed=())
+    assert target.model.refusals == 2 and target.model.last_committed == (root.root_id, 40)
+    timeout = mapping.edge(target.model.deadline())
+    await node.wait_edge(timeout + 40)
+    current = await target.check_status("after the second timeout")
+    assert current.role == Role.UNSYNCED, f"{current}"
+
+    # Refuse late copies of 38 to 40 in the new epoch, which the two earlier refusals no longer join
+    await deliver_each(target, root, [38, 39, 40], relayed=())
+    assert target.model.refusals == 3 and target.model.last_committed == (root.root_id, 40)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences after the late copies: %s", sent)
+    assert sent == [39, 40], f"relayed sequences {sent}, sequence 40 relayed a second time"
+
+    # Relay the next newer sequence once
+    await deliver_each(target, root, [41], relayed=(41,))
+    await node.cycles(APPLY_LATENCY + BACKOFF_WINDOW)
+    sent = [decode(frame, template).seq for frame in node.radio.frames]
+    dut._log.info("relayed sequences: %s", sent)
+    assert sent == [39, 40, 41], f"relayed sequences {sent}"
+    follower.stop()
+    follower.check(findings, kinds=("relay",))
+    await target.check_counters("end")
+    report_coverage(dut)
+    findings.done()
+
+
 def frame_air_ticks(cfg):
     """Cycles from a sync request to the receiver's decision on its frame, with margin."""
     return ROOT_SYNC_TO_VALID + 1 + TX_LATENCY // 64 + RX_LATENCY // 64 + 2 \

@@ -3,7 +3,8 @@
 module cty_flood_chk
   import cty_pkg::*;
 #(
-    parameter int unsigned SLOT_W = 16
+    parameter int unsigned SLOT_W    = 16,
+    parameter int unsigned REFUSAL_W = 2
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -27,6 +28,7 @@ module cty_flood_chk
     input logic                 relay_known_q,
     input logic [NODE_ID_W-1:0] relay_root_q,
     input logic [    SEQ_W-1:0] relay_seq_q,
+    input logic [REFUSAL_W-1:0] refusals_q,
 
     // Send slot registers
     input role_e              role_q,
@@ -128,13 +130,34 @@ module cty_flood_chk
   logic                        sync_refused;
   logic                        memory_cleared;
   int unsigned                 refused_in_row_q;
+  int unsigned                 refused_now;
+  int unsigned                 refused_before;
+  logic        [  EPOCH_W-1:0] epoch_before_q;
+  logic                        adopt_q;
+  logic                        epoch_other_step;
 
   // Refuse a taken sync of the remembered root that is not newer
   assign sync_seen_gap = stamp_flood_sync.fields.seq - relay_seen_seq_q;
   assign sync_refused = sync_take && relay_seen_q
       && (stamp_flood_sync.fields.root == relay_seen_root_q)
       && (sync_seen_gap == '0 || sync_seen_gap[SEQ_W-1]);
-  assign memory_cleared = sync_refused && !relay_take && (refused_in_row_q == 3);
+
+  // Start the count again at every epoch step. An adoption steps the epoch in
+  // its own cycle, and any other step shows as a new epoch in the next cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_before_q <= '0;
+      adopt_q        <= 1'b0;
+    end else begin
+      epoch_before_q <= flood_all_epoch;
+      adopt_q        <= sync_adopt;
+    end
+  end
+
+  assign epoch_other_step = (flood_all_epoch != epoch_before_q) && !adopt_q;
+  assign refused_now      = epoch_other_step ? 0 : refused_in_row_q;
+  assign refused_before   = sync_adopt ? 0 : refused_now;
+  assign memory_cleared   = sync_refused && !relay_take && (refused_before == 3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,14 +173,16 @@ module cty_flood_chk
     end
   end
 
-  // Count refusals in a row, and start again at four
+  // Count refusals in a row within one epoch, and start again at four
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refused_in_row_q <= 0;
     end else if (relay_take || (sync_take && !sync_refused) || memory_cleared) begin
       refused_in_row_q <= 0;
     end else if (sync_refused) begin
-      refused_in_row_q <= refused_in_row_q + 1;
+      refused_in_row_q <= refused_before + 1;
+    end else if (epoch_other_step) begin
+      refused_in_row_q <= 0;
     end
   end
 
@@ -219,6 +244,11 @@ module cty_flood_chk
   assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
     (relay_known_q == relay_seen_q) && (!relay_seen_q
     || ((relay_root_q == relay_seen_root_q) && (relay_seq_q == relay_seen_seq_q))));
+
+  // The refusal count follows the checker's count
+  a_refusal_count :
+  assert property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    refused_now == 32'(refusals_q));
 
   // A relay of the last committed root is newer, or the retry of that relay
   a_relay_seq_newer :
@@ -300,10 +330,15 @@ module cty_flood_chk
   c_memory_cleared :
   cover property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen) memory_cleared);
 
+  c_count_restarted :
+  cover property (@(posedge clk) disable iff (!out_of_reset_q || !reset_seen)
+    (sync_adopt || epoch_other_step) && (refused_in_row_q != 0));
+
 endmodule
 
 bind cty_flood cty_flood_chk #(
-    .SLOT_W(SLOT_W)
+    .SLOT_W   (SLOT_W),
+    .REFUSAL_W(REFUSAL_W)
 ) u_flood_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -321,6 +356,7 @@ bind cty_flood cty_flood_chk #(
     .relay_known_q        (relay_known_q),
     .relay_root_q         (relay_root_q),
     .relay_seq_q          (relay_seq_q),
+    .refusals_q           (refusals_q),
     .timebase_flood_state (timebase_flood_state),
     .role_q               (role_q),
     .slot_valid_q         (slot_valid_q),

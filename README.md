@@ -32,8 +32,8 @@ time without ever stepping it backward once locked.
   parent choice by hop count, hop limit and CCA retries; one relay per
   sequence after an LFSR backoff that starts at the node's own fit, with a
   relay memory that refuses any sequence of the same root that is not newer
-  and is cleared by the fourth refusal in a row, so a restarted root gets
-  its relays back
+  and is cleared by the fourth refusal in a row within one epoch, so a
+  restarted root gets its relays back
 - Election stagger drawn from an LFSR warmed for 34 steps after enable, so
   nodes numbered in sequence draw different staggers
 - Sync period and root timeout counted in units of 256 ticks (3.2 us) on
@@ -79,14 +79,14 @@ The test command is `make ci`, which runs `.ci/run`.
 
 | command | what it does |
 |---|---|
-| `make ci` | installs the Python packages, runs lint, elab, gates, test, mutants, formal and coverage, and prints `N passed, N failed` |
+| `make ci` | installs the Python packages, runs lint, elab and gates, runs the suite once through `make coverage` and counts its test results and its coverage check, then runs mutants and formal, and prints `N passed, N failed` |
 | `make lint` | Verilator -Wall and slang on the design and on the design with its checkers |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make gates` | the two views of the register-group wrapper side by side in Icarus with the library cell model, three seeds |
-| `make test` | cocotb unit and top-level tests on Verilator with every checker on |
-| `make mutants` | runs the mutant table against copies of the RTL, and its eqy and sby proofs |
+| `make test` | cocotb unit and top-level tests on Verilator with every checker on and no coverage, for development (CI takes its test results from `make coverage`) |
+| `make mutants` | runs each row of the mutant table that is not waived on its own copy of the RTL, against the one test or proof that the row names |
 | `make formal` | SymbiYosys proofs of the register, regression, stamp, timebase and flood properties, one line per proof, nonzero exit on any proof that does not pass |
-| `make coverage` | the whole suite with Verilator line and branch coverage in build/coverage, figures per unit and for the block, and the cover points; fails under 90% of lines or branches or on a missed bin |
+| `make coverage` | the whole suite with every checker on and Verilator line and branch coverage in build/coverage, with its test results in build/coverage/test-results.xml, figures per unit and for the block, and the cover points; fails on a failing test, under 90% of lines or branches, or on a missed bin |
 | `make model` | Murphi models of the flood protocol and the fit pipeline |
 | `make synth` | synthesis of every unit alone and of the whole block, with cells, flops, clock gates, buffers and slow-corner slack |
 | `make pnr` | layout of the whole block through the stock flow, then cells, area, utilization, worst setup and hold slack at the slow and fast corners, router DRC count and unrouted nets from syn/pnr_report.sh, failing on a missing figure or any violation |
@@ -119,9 +119,8 @@ runs move every received SFD by Gaussian noise of 20 ns RMS, quantized to
 the receiver's clock edge and phase word, on a fixed seed. The accuracy
 figures come from one run of each test. The per-unit cell counts come from
 synthesizing each unit alone and add up to more than the whole block.
-`make model` last passed with three nodes, 3-bit sequences and two syncs
-per run (719,100 states for the message model and 1,165,126 with late
-copies). No layout figure is given in the table, because `make pnr` has not
+The Murphi message model last passed with three nodes, 3-bit sequences
+and two syncs per run (717,483 states, and 1,165,126 with late copies). No layout figure is given in the table, because `make pnr` has not
 finished detailed routing (see the known issues).
 
 ## Known issues
@@ -132,7 +131,6 @@ finished detailed routing (see the known issues).
 | `make pnr` does not close the layout yet: no run has finished detailed routing, so there is no router DRC count of zero, no slack from extracted wires and no routed netlist for `make gatesim`. | On the release RTL the flow reached global routing with 19,630 cells (clock tree and 571 hold cells included) and 53% of the core in cells, with +0.21 ns worst setup slack at the slow corner and +0.16 ns worst hold slack at the fast corner on global-route estimates, and 1.10 ns of clock skew through the clock gates. Detailed routing left 25,692 violations after its first iteration and 13,999 after its second, and the third was not reducing them (13,820 at 70%), nearly all Metal2 spacing and shorts, because global routing had put almost every wire on Metal2 and Metal3. The run was stopped there. syn/fastroute.tcl, which keeps part of Metal2 and Metal3 free, was added after that run. A run with it spread the wire onto Metal4 and Metal5 and kept +0.11 ns of setup slack (slow) and +0.20 ns of hold slack (fast) at global routing, and detailed routing went from 12,789 to 5,431 to 4,978 violations in its first three iterations, still mostly Metal2 spacing and shorts. That run had not finished when this was written. |
 | cty_timebase is 1,013 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
 | The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
-| The relay memory's refusal count runs across adoptions, so refusals of a restarted root followed by late copies after a second restart can add up to four and let a late copy be relayed again. | The late copies in that case break the lateness bound of the integration guide, so one relay per sequence holds under the stated conditions (doc/design_review.rst, L4). Restarting the count at every epoch would close it. |
 | The air model counts a relay under the root's restart count at the moment the relay ends. | A relay of an old sequence that ends just after the root's reset would count under the new run. The root restart test avoids that case and checks that it does. |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
 | The Murphi message model is checked at two syncs per run with one frame in flight per receiver. | With three syncs it passed 16 million states in four minutes without finishing. |
