@@ -129,7 +129,6 @@ module cty_timebase
   logic                                                  error_ok;
   phase_err_t                                            phase_err_d;
   phase_err_t                                            phase_err_q;
-  logic signed      [ PHASE_ERR_W-1:0]                   phase_err_value;
   logic signed      [ PHASE_ERR_W-1:0]                   phase_err_out;
   logic                                                  phase_ok_q;
 
@@ -269,10 +268,9 @@ module cty_timebase
           saturate: !high_ones.phase && !high_zeros.phase,
           value: {error[NT_W-1], error[PHASE_POS+:PHASE_ERR_W-1]}
       };
-  assign phase_err_value = phase_err_q.value;
   assign phase_err_out = phase_err_q.saturate
-      ? {phase_err_value[PHASE_ERR_W-1], {(PHASE_ERR_W - 1) {!phase_err_value[PHASE_ERR_W-1]}}}
-      : phase_err_value;
+      ? {phase_err_q.value[PHASE_ERR_W-1], {(PHASE_ERR_W - 1) {!phase_err_q.value[PHASE_ERR_W-1]}}}
+      : phase_err_q.value;
 
   // Lock from a fit or from becoming root; relock wins
   assign locked_d = !regs_timebase_cmd.relock
