@@ -137,7 +137,7 @@ async def test_reset_first_cycle(dut):
     env.check_clean()
 
     # checked last, so that the checks above run whatever the wait
-    assert 1 <= write_waits <= 4, f"RAM write in the first cycle waited {write_waits} cycles, not 1 to 4"
+    assert write_waits <= 3, f"RAM write in the first cycle waited {write_waits} cycles, not 0 to 3"
     dut._log.info("reset checks passed")
 
 
@@ -230,8 +230,10 @@ async def test_ram_window(dut):
         waits = [wait for offset, wait, write in node.apb_log if offset >= 0x800 and write == (kind == "write")]
         dut._log.info("RAM window %s waits: min %d, max %d over %d accesses", kind, min(waits), max(waits),
                       len(waits))
-    waits = [wait for offset, wait in node.apb_waits if offset >= 0x800]
-    assert 1 <= min(waits) and max(waits) <= 4, f"RAM window waits {min(waits)} to {max(waits)}"
+    for kind, low, high in (("write", 0, 3), ("read", 1, 4)):
+        waits = [wait for offset, wait, write in node.apb_log if offset >= 0x800 and write == (kind == "write")]
+        assert low <= min(waits) and max(waits) <= high, \
+            f"RAM window {kind} waits {min(waits)} to {max(waits)}, not {low} to {high}"
     env.check_clean()
 
 
