@@ -55,7 +55,11 @@ module cty_tsch_seq
 
   // The correction is kept to 20 bits; anything wider saturates in the ACK
   localparam int unsigned CORR_W = 20;
-  localparam int unsigned CORR_COUNT_W = $clog2(NT_W);
+  // The SFD of the cell's frame and the expected SFD both lie within
+  // US_TICKS x (2^17 - 2) + RX_LATENCY ticks of the slot start, which is
+  // below 2^26, so their difference is exact in 27 bits
+  localparam int unsigned SPAN_W = 27;
+  localparam int unsigned CORR_COUNT_W = $clog2(SPAN_W);
   localparam logic [CORR_W-1:0] CORR_CLAMP_HIGH = {1'b0, {(CORR_W - 1) {1'b1}}};
   localparam logic [CORR_W-1:0] CORR_CLAMP_LOW = {1'b1, {(CORR_W - 1) {1'b0}}};
 
@@ -122,6 +126,7 @@ module cty_tsch_seq
   logic                            done_d;
   logic                            tx_end_q;
   logic                            ended_q;
+  logic                            nack_q;
   logic                            ended_d;
 
   // Serial correction state
@@ -189,13 +194,17 @@ module cty_tsch_seq
 
   // Subtract the SFD time from the expected SFD time, LSB first
   always_comb begin
-    logic expected;
-    logic actual;
-    expected = slot_seq_instant[corr_count_q];
-    actual = !rx_seq_event.sfd_time[corr_count_q];
+    logic [SPAN_W-1:0] expected_span;
+    logic [SPAN_W-1:0] actual_span;
+    logic              expected;
+    logic              actual;
+    expected_span = slot_seq_instant[SPAN_W-1:0];
+    actual_span = rx_seq_event.sfd_time[SPAN_W-1:0];
+    expected = expected_span[corr_count_q];
+    actual = !actual_span[corr_count_q];
     corr_bit = expected ^ actual ^ corr_carry_q;
     corr_carry = (expected && actual) || (expected && corr_carry_q) || (actual && corr_carry_q);
-    corr_last = corr_count_q == CORR_COUNT_W'(NT_W - 1);
+    corr_last = corr_count_q == CORR_COUNT_W'(SPAN_W - 1);
   end
 
   // Step the slot sequence
@@ -540,6 +549,12 @@ module cty_tsch_seq
     end
   end
 
+  // Keep the NACK bit of the frame end, which the RX parser shows only then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nack_q <= 1'b0;
+    else if (frame_end) nack_q <= rx_seq_event.ack.nack;
+  end
+
   // Hold the plan of the next slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -696,7 +711,7 @@ module cty_tsch_seq
     seq_tx_req.ack.dsn = rx_seq_event.ack.dsn;
     seq_tx_req.ack.dst_ext = rx_seq_event.ack.dst_ext;
     seq_tx_req.ack.dst = rx_seq_event.ack.dst;
-    seq_tx_req.ack.nack = rx_seq_event.ack.nack;
+    seq_tx_req.ack.nack = nack_q;
     seq_tx_req.ack.corr_ticks = {{(NT_W - CORR_W) {corr_sign_q}}, corr};
   end
 

@@ -3,36 +3,36 @@
 module cty_tsch_seq_chk
   import cty_tsch_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                scan_active,
-    input logic                                slot_seq_fire,
-    input nt_t                                 slot_seq_instant,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              scan_active,
+    input logic                              slot_seq_fire,
+    input nt_t                               slot_seq_instant,
     // Only the strobes of the transfers and the frame bit of a plan are
     // checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input instant_req_t                        seq_slot_instant,
-    input plan_t                               txq_seq_plan,
-    input tx_req_t                             seq_tx_req,
-    input outcome_t                            seq_txq_outcome,
+    input instant_req_t                      seq_slot_instant,
+    input plan_t                             txq_seq_plan,
+    input tx_req_t                           seq_tx_req,
+    input outcome_t                          seq_txq_outcome,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                txq_seq_plan_valid,
-    input logic                                txq_seq_tsu_abort,
-    input logic                                seq_tx_abort,
-    input nt_t                                 sfd_time,
-    input logic         [DSN_W+EXT_ADDR_W+1:0] ack_fields,
-    input logic                                tsch_tsu_tx_start,
-    input logic                                tsch_tsu_cca_abort,
-    input logic                                radio_tsch_tx_start,
-    input logic                                radio_tsch_cca_abort,
-    input logic                                tsch_radio_rx_on,
-    input logic                                tsch_radio_tx_cca,
-    input logic                                next_valid,
-    input logic                                owner_busy,
-    input logic                                owner_tsu,
-    input logic                                started,
-    input logic                                ack_prepared,
-    input logic                                correcting
+    input logic                              txq_seq_plan_valid,
+    input logic                              txq_seq_tsu_abort,
+    input logic                              seq_tx_abort,
+    input nt_t                               sfd_time,
+    input logic         [DSN_W+EXT_ADDR_W:0] ack_fields,
+    input logic                              tsch_tsu_tx_start,
+    input logic                              tsch_tsu_cca_abort,
+    input logic                              radio_tsch_tx_start,
+    input logic                              radio_tsch_cca_abort,
+    input logic                              tsch_radio_rx_on,
+    input logic                              tsch_radio_tx_cca,
+    input logic                              next_valid,
+    input logic                              owner_busy,
+    input logic                              owner_tsu,
+    input logic                              started,
+    input logic                              ack_prepared,
+    input logic                              correcting
 );
 
   // Qualify the properties with a sampled reset
@@ -141,9 +141,7 @@ bind cty_tsch_seq cty_tsch_seq_chk u_cty_tsch_seq_chk (
     .seq_txq_outcome(seq_txq_outcome),
     .seq_tx_abort(seq_tx_abort),
     .sfd_time(rx_seq_event.sfd_time),
-    .ack_fields({
-      rx_seq_event.ack.dsn, rx_seq_event.ack.dst_ext, rx_seq_event.ack.dst, rx_seq_event.ack.nack
-    }),
+    .ack_fields({rx_seq_event.ack.dsn, rx_seq_event.ack.dst_ext, rx_seq_event.ack.dst}),
     .tsch_tsu_tx_start(tsch_tsu_tx_start),
     .tsch_tsu_cca_abort(tsch_tsu_cca_abort),
     .radio_tsch_tx_start(radio_tsch_tx_start),
