@@ -146,3 +146,294 @@ Synthesized alone, the unit takes 3,603 cells with 768 flops and 36 clock
 gates. 687 of its buffers only drive its own output ports, and disappear
 inside cty_tsch. Most of the remaining logic is the read selection of about
 1,100 readable bits.
+
+cty_tsch_seq
+------------
+
+cty_tsch_seq runs one slot at a time from the plan that the queue presents
+at P + 1, and it owns the radio control lines and the radio TX port. It has
+no timer of its own. Every instant it needs goes through the instant service
+of the slot clock, one request at a time, and a new request cancels the one
+before it. A request is a one-cycle strobe whose base is the slot start, the
+instant that fired last (``slot_seq_instant``) or the SFD time of the frame
+being received.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instant
+     - base
+     - template field
+     - bytes
+     - lead
+   * - TX valid
+     - slot start
+     - TS_TX_OFFSET
+     - 0
+     - TX_LEAD, or TX_LEAD_CCA on a shared cell with CCA_EN
+   * - TX end
+     - slot start
+     - TS_TX_OFFSET
+     - LENGTH + 3
+     - none
+   * - ACK window open
+     - TX end
+     - TS_RX_ACK_DELAY
+     - 0
+     - none
+   * - ACK window close
+     - ACK window open
+     - TS_ACK_WAIT
+     - 0
+     - none
+   * - ACK limit
+     - SFD time
+     - TS_MAX_ACK
+     - 0
+     - none
+   * - RX open
+     - slot start
+     - TS_RX_OFFSET
+     - 0
+     - none
+   * - RX close
+     - RX open
+     - TS_RX_END (RX wait)
+     - 0
+     - none
+   * - expected SFD
+     - slot start
+     - TS_TX_OFFSET
+     - 0
+     - none
+   * - RX limit
+     - SFD time
+     - TS_MAX_TX
+     - 0
+     - none
+   * - ACK valid
+     - SFD time
+     - TS_TX_ACK_DELAY
+     - PHR length + 1
+     - TX_LEAD
+
+The plan of the next slot waits in a 12-bit register. At the slot start it
+becomes the plan of the current slot, unless a frame of the block is still
+on air, in which case the new slot idles and its plan is dropped. A plan is
+also dropped when the schedule stops or loses time. A dropped host frame
+gets NOT_SENT, and a dropped TSU frame is refused on ``tsch_tsu_cca_abort``.
+
+State machine
+~~~~~~~~~~~~~
+
+The sequencer has 17 states. A slot begins in START, one cycle after the
+slot start event, when the slot clock shows the new slot start. A TX cell
+prepares the frame in the TX source and waits for the TX valid instant
+(TX_WAIT). It then sends the frame (TX_SEND), and a host frame with AR goes
+on through TX_END, ACK_OPEN, ACK_WINDOW and ACK_RX. An RX cell waits for the
+RX open instant (RX_OPEN) and listens (RX_WINDOW). An SFD strobe in the
+window moves it to RX_FRAME, which asks for the expected SFD instant. When
+that fires, RX_CORR forms the time correction, RX_ARM asks for the RX limit
+or, if the frame has ended and needs an ACK, prepares the ACK and asks for
+its valid instant (ACK_WAIT, ACK_SEND). TAIL lets a frame finish after the
+slot that sent it has ended.
+
+A frame is done when the radio has given tx_start and the TX source has
+seen its last byte taken, in either order, or when the radio gives
+cca_abort before tx_start. Only the first frame whose SFD strobe comes while
+rx_on is high is handled in a window, and the first frame in an ACK window
+ends the wait.
+
+The sequencer acts on a fire of the instant service in the next cycle
+(``fire_q``). The slot clock withholds a fire in the cycle of a new request,
+and the sequencer makes some requests from the fire itself, so acting on the
+registered fire avoids a combinational loop between the two units.
+
+Time correction
+~~~~~~~~~~~~~~~
+
+The correction is expected SFD minus the SFD time of the received frame.
+It is formed by a bit-serial subtractor, one bit a cycle, from the instant
+that fired and the SFD time that the RX parser holds. Both lie within
+US_TICKS × (2\ :sup:`17` − 2) + RX_LATENCY ticks of the slot start, which is
+below 2\ :sup:`26`, so 27 bits give the exact difference and the subtractor
+takes 27 cycles. Only bits 19:0 are kept. A difference outside
+[−2\ :sup:`19`, 2\ :sup:`19` − 1] is clamped to that range, which saturates
+the correction in microseconds for every US_TICKS, and goes to the TX
+source sign-extended in ``ack_req_t.corr_ticks``.
+
+Radio TX port
+~~~~~~~~~~~~~
+
+The owner of the TX port (none, host frame, ACK or TSU frame) is set when
+the sequencer starts a frame and cleared when the frame is done. The radio's
+tx_start and cca_abort reach the TSU only while it owns the port, through
+gates without flops, so the TSU's TX latency calibration is unchanged. The
+sequencer's own refusals and ``txq_seq_tsu_abort`` are ORed into
+``tsch_tsu_cca_abort``. tx_cca is loaded when a frame is prepared, so it is
+stable while valid is high.
+
+Slot end
+~~~~~~~~
+
+A slot start, stop or time loss ends the slot in progress. rx_on falls, an
+ACK window that has not ended gives NO_ACK, and a frame or ACK that is
+prepared but not yet started is dropped with ``seq_tx_abort`` (NOT_SENT or a
+TSU refusal). A frame whose valid has risen goes to TAIL and ends by its
+last byte or by cca_abort, and a host frame with AR then gets NO_ACK.
+SLOT_CUT is raised whenever the slot's sequence had not finished.
+
+Latencies
+~~~~~~~~~
+
+Here c is the first cycle in which network time has reached an instant, S
+the cycle of the slot start event, and e the cycle of an RX event strobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - result
+   * - plan on ``txq_seq_plan_valid``
+     - used at the next slot start event
+   * - slot start S
+     - channel and RX context from S + 1, TX prepare and first instant
+       request in S + 1, SLOT_CUT in S + 1
+   * - instant reached in c
+     - ``slot_seq_fire`` in c, send and the next request in c + 1, valid,
+       rx_on and outcome change in c + 2
+   * - SFD strobe or frame end in e
+     - next request in e, rx_on falls and outcome in e + 1
+   * - ``radio_tsch_cca_abort`` in a
+     - ``seq_tx_abort`` in a, valid low in a + 1, CCA_BUSY in a + 1
+   * - frame done in d
+     - SENT in d + 1
+   * - stop or time loss in S
+     - NOT_SENT of the dropped plan in S + 1 (S + 2 if a host outcome of
+       the current slot takes S + 1), TSU refusal in S + 1
+   * - radio tx_start and cca_abort
+     - on the TSU strobes in the same cycle
+
+While the schedule is stopped and CTRL.SCAN is set, rx_on, the channel and
+the scan bit of the RX context follow the configuration and the slot state
+without a flop, so they change in the cycle after the access phase.
+
+The sequencer relies on the RX parser to hold ``sfd_time`` from the SFD
+strobe to the next SFD strobe, and ``phr_len`` and the ACK fields other than
+NACK from the frame end to the next SFD strobe. The NACK bit is taken in the
+frame end cycle. The checker asserts these holds.
+
+Area
+~~~~
+
+The sequencer's state is small (94 flops). Most of its logic is the 3:1
+multiplexer on the 48-bit request base and the two 27:1 bit selects of the
+serial subtractor, which replace a 48-bit subtractor that would not meet the
+cycle at the slow corner as a ripple chain.
+
+cty_tsch_tx
+-----------
+
+cty_tsch_tx is the TX byte source. The sequencer prepares a frame with
+``seq_tx_req.valid`` (source and descriptor) and starts it with
+``seq_tx_req.send``. Preparation fetches the first word of a host frame or
+divides the time correction of an ACK, so valid can rise in the cycle after
+send whatever the RAM is doing. If send comes before preparation has
+finished, valid rises in the cycle after it finishes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - prepared, counted from the prepare strobe in p
+   * - host frame
+     - p + 4, one cycle more per cycle of grant wait
+   * - Enhanced ACK
+     - p + 21
+   * - TSU frame
+     - p + 1
+
+Host frames
+~~~~~~~~~~~
+
+The PHR is LENGTH + 2, followed by the frame bytes from TX buffer d and the
+FCS. Bytes come from two buffers: the next word (32 bits) and bytes 1 to 3
+of the current word (24 bits). Byte 0 of a word is sent straight from the
+next-word buffer. When it is taken, the rest of the word moves over and the
+next word is requested in the following cycle. The fetch reads only the
+words that hold frame bytes and keeps three idle cycles after every grant.
+At one byte per cycle a word is needed every four cycles, so the stream
+never waits for the RAM as long as a request is granted in its first or
+second cycle, which the arbiter's priorities ensure. The checker asserts
+that a word is present whenever its first byte is offered.
+
+The ASN is latched when the frame starts, so a frame still on air after its
+slot ends carries the ASN of the slot in which it went on air. Bytes
+ASN_OFFSET to ASN_OFFSET + 4 are replaced by it, least significant byte
+first, when ASN_OFFSET is not 0. The FCS runs over the bytes as sent. The
+two FCS bytes run through the same CRC update, which shifts the high byte
+down, so both are sent from the low byte of the CRC register. AR (bit 5 of
+byte 0) and the DSN (byte 2) are captured as sent for the sequencer.
+
+Enhanced ACK
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - content
+   * - PHR
+     - 11 (short destination) or 17 (extended)
+   * - 0, 1
+     - frame control 0x2A42 or 0x2E42
+   * - 2
+     - DSN
+   * - 3 to 4, or 3 to 10
+     - destination, the sender's source address
+   * - next 2
+     - header IE descriptor 0x0F02 (time correction, length 2)
+   * - next 2
+     - correction [11:0] in microseconds, bit 15 NACK
+   * - last 2
+     - FCS
+
+The divider works on the magnitude of bits 19:0 of the correction. It is a
+restoring divider by US_TICKS with one quotient bit a cycle, 20 cycles in
+all, on a 20-bit dividend register that becomes the quotient and an 8-bit
+remainder. A quotient of 2,048 or more, or a correction outside the 20-bit
+range, saturates to 2,047 or −2,048. The quotient is rounded toward zero
+and negated for a negative correction.
+
+TSU frames
+~~~~~~~~~~
+
+A TSU frame passes the TSU's valid and data to the radio and the radio's
+ready back to the TSU without flops. The pass ends after the PHR and the
+number of bytes that the PHR gives, so a gap in the TSU's valid inside the
+frame does not end it.
+
+Latencies
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - result
+   * - send in s, frame prepared
+     - valid high from s + 1
+   * - ``seq_tx_abort`` in a
+     - valid and the TSU ready low from a + 1
+   * - last FCS byte taken in b
+     - valid low and ``tx_seq_status.done`` high in b + 1
+   * - word granted in g
+     - word in the buffer from g + 2, no TX request in g + 1 to g + 3
+
+Area
+~~~~
+
+The flops are the two word buffers (56), the latched ASN (40), the divider
+(35), the CRC (16) and the DSN (8), most of them in gated groups. The
+byte selects of the ACK destination and of the ASN are the largest
+multiplexers.
