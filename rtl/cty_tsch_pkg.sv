@@ -338,7 +338,7 @@ package cty_tsch_pkg;
     logic signed [NT_W-1:0]       corr_ticks;
   } ack_req_t;
 
-  // valid prepares a frame; send starts the prepared frame
+  // Prepare a frame with valid, start it with send
   typedef struct packed {
     logic                  valid;
     logic                  send;
