@@ -16,7 +16,7 @@ module cty_tsch_rx
     input logic tsu_tsch_sync_frame,
 
     // Slot context
-    // Only the ASN is recorded with a frame.
+    // Only the ASN and the running flag are recorded with a frame.
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_state_t slot_all_state,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -103,14 +103,12 @@ module cty_tsch_rx
     FIELD_DST_ADDR = 4'd3,
     FIELD_SRC_PAN  = 4'd4,
     FIELD_SRC_ADDR = 4'd5,
-    FIELD_SEC_CTRL = 4'd6,
-    FIELD_SEC_BODY = 4'd7,
-    FIELD_IE_DESC  = 4'd8,
-    FIELD_IE_BODY  = 4'd9,
-    FIELD_PAYLOAD  = 4'd10
+    FIELD_IE_DESC  = 4'd6,
+    FIELD_IE_BODY  = 4'd7,
+    FIELD_PAYLOAD  = 4'd8
   } field_e;
 
-  localparam int unsigned NUM_FIELDS = 11;
+  localparam int unsigned NUM_FIELDS = 9;
 
   // The presence functions look at a few frame control bits only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -142,20 +140,6 @@ module cty_tsch_rx
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Length of the auxiliary security header after its control byte
-  function automatic logic [INDEX_W-1:0] security_rest(logic [2:0] control);
-    logic [INDEX_W-1:0] counter;
-    logic [INDEX_W-1:0] key;
-    counter = control[2] ? 7'd0 : 7'd4;
-    case (control[1:0])
-      2'd0: key = 7'd0;
-      2'd1: key = 7'd1;
-      2'd2: key = 7'd5;
-      default: key = 7'd9;
-    endcase
-    return counter + key;
-  endfunction
 
   rx_state_e                       state_q;
   rx_state_e                       state_d;
@@ -317,18 +301,18 @@ module cty_tsch_rx
   end
 
   // Mark the fields that the frame control asks for
+  // Header IEs are walked only in an unsecured ACK frame, the one place
+  // where their content is used.
   always_comb begin
     logic ie_list;
-    ie_list = (fc_now.version == VERSION_2015) && fc_now.ie_present;
+    ie_list = (fc_now.version == VERSION_2015) && fc_now.ie_present && !fc_now.security &&
+        (fc_now.frame_type == TYPE_ACK);
     present = '0;
     present[FIELD_DSN] = dsn_present;
     present[FIELD_DST_PAN] = dst_pan_present(fc_now);
     present[FIELD_DST_ADDR] = fc_now.dst_mode[1];
     present[FIELD_SRC_PAN] = src_pan_present(fc_now);
     present[FIELD_SRC_ADDR] = fc_now.src_mode[1];
-    present[FIELD_SEC_CTRL] = ie_list && fc_now.security;
-    present[FIELD_SEC_BODY] = (field_q == FIELD_SEC_CTRL) &&
-        (security_rest(radio_tsch_rx_data[5:3]) != '0);
     present[FIELD_IE_DESC] = ie_list;
     present[FIELD_PAYLOAD] = 1'b1;
   end
@@ -345,10 +329,10 @@ module cty_tsch_rx
   always_comb begin
     case (field_q)
       FIELD_FC, FIELD_DST_PAN, FIELD_SRC_PAN, FIELD_IE_DESC: field_last_index = 7'd1;
-      FIELD_DSN, FIELD_SEC_CTRL: field_last_index = 7'd0;
+      FIELD_DSN: field_last_index = 7'd0;
       FIELD_DST_ADDR: field_last_index = (fc_q.dst_mode == MODE_EXT) ? 7'd7 : 7'd1;
       FIELD_SRC_ADDR: field_last_index = (fc_q.src_mode == MODE_EXT) ? 7'd7 : 7'd1;
-      FIELD_SEC_BODY, FIELD_IE_BODY: field_last_index = body_len_q - 1'b1;
+      FIELD_IE_BODY: field_last_index = body_len_q - 1'b1;
       default: field_last_index = '1;
     endcase
     field_last = (field_q != FIELD_PAYLOAD) && (field_index_q == field_last_index);
@@ -472,8 +456,6 @@ module cty_tsch_rx
     if (!rst_n) begin
       body_len_q <= '0;
       ie_tc_q    <= 1'b0;
-    end else if (mac_byte && field_last && (field_q == FIELD_SEC_CTRL)) begin
-      body_len_q <= security_rest(radio_tsch_rx_data[5:3]);
     end else if (mac_byte && field_last && (field_q == FIELD_IE_DESC)) begin
       body_len_q <= ie_length;
       ie_tc_q    <= (ie_id == IE_TIME_CORRECTION) && (ie_length == TIME_CORRECTION_LEN);
@@ -490,13 +472,13 @@ module cty_tsch_rx
       .q    (ie_low_q)
   );
 
-  // Take the Time Correction IE
+  // Take the first Time Correction IE
   cty_gated_reg #(
       .WIDTH(BYTE_W)
   ) u_tc_low (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (mac_byte && (field_q == FIELD_IE_BODY) && ie_tc_q && !field_index_q[0]),
+      .en   (mac_byte && (field_q == FIELD_IE_BODY) && ie_tc_q && !tc_seen_q && !field_index_q[0]),
       .d    (radio_tsch_rx_data),
       .q    (tc_low_q)
   );
@@ -508,7 +490,7 @@ module cty_tsch_rx
       tc_seen_q <= 1'b0;
     end else if (phr_byte) begin
       tc_seen_q <= 1'b0;
-    end else if (mac_byte && (field_q == FIELD_IE_BODY) && ie_tc_q && field_index_q[0]) begin
+    end else if (mac_byte && (field_q == FIELD_IE_BODY) && ie_tc_q && !tc_seen_q && field_index_q[0]) begin
       tc_high_q <= radio_tsch_rx_data[TC_HIGH_W-1:0];
       tc_nack_q <= radio_tsch_rx_data[BYTE_W-1];
       tc_seen_q <= 1'b1;
@@ -535,7 +517,7 @@ module cty_tsch_rx
         (filter_ok && (data_or_command || (fc_q.frame_type == TYPE_BEACON))));
     ack_request = good_1_q && filter_ok && data_or_command && fc_q.ack_request && unicast &&
         dsn_kept && fc_q.src_mode[1] && !seq_rx_context.scan;
-    ack_frame = good_1_q && filter_ok && (fc_q.frame_type == TYPE_ACK) &&
+    ack_frame = good_1_q && header_ok && (fc_q.frame_type == TYPE_ACK) &&
         (fc_q.version == VERSION_2015) && dsn_kept;
     duplicate = ack_request && txq_rx_dup_answer.known && txq_rx_dup_answer.duplicate;
   end
@@ -619,7 +601,7 @@ module cty_tsch_rx
     rx_seq_event.ack.dsn = dsn_q;
     rx_seq_event.ack.dst_ext = dst_ext_2_q;
     rx_seq_event.ack.dst = dst_ext_2_q ? src_q : EXT_ADDR_W'(src_q[SHORT_ADDR_W-1:0]);
-    rx_seq_event.ack.nack = nack_2_q;
+    rx_seq_event.ack.nack = nack_2_q && !tsu_tsch_sync_frame;
     rx_seq_event.ack.corr_ticks = '0;
   end
 
@@ -651,7 +633,7 @@ module cty_tsch_rx
       .clk            (clk),
       .rst_n          (rst_n),
       .regs_rx_release(regs_rx_release),
-      .slot_buf_asn   (slot_all_state.asn),
+      .slot_buf_asn   (slot_all_state.running ? slot_all_state.asn : '0),
       .seq_buf_context(seq_rx_context),
       .rx_buf_phr     (phr_byte && !phr_short && !radio_tsch_sfd),
       .rx_buf_length  (radio_tsch_rx_data[PHR_LEN_W-1:0]),
