@@ -19,6 +19,7 @@ module cty_tsch_rx_tb
     output nt_t                   network_time,
     input  logic                  sync_frame,
     input  asn_t                  asn,
+    input  logic                  slot_running,
     input  logic                  context_scan,
     input  logic                  context_slotframe,
     input  logic [ CHANNEL_W-1:0] context_channel,
@@ -95,7 +96,7 @@ module cty_tsch_rx_tb
     addr_cfg.short_addr = cfg_short_addr;
     addr_cfg.ext_addr = cfg_ext_addr;
     addr_cfg.promiscuous = cfg_promiscuous;
-    slot_state.running = 1'b1;
+    slot_state.running = slot_running;
     slot_state.pending = 1'b0;
     slot_state.asn = asn;
     slot_state.slot_start = '0;

@@ -72,6 +72,10 @@ class Config:
     slotframe: int = 0
     channel: int = 5
     asn: int = 0x12_3456_789A
+    running: bool = True
+
+    def recorded_asn(self):
+        return self.asn if self.running else 0
 
 
 @dataclass
@@ -94,6 +98,7 @@ class Frame:
     src_addr: int = 0x0007
     # Auxiliary security header, given as (level, key id mode, counter suppressed)
     sec: tuple = (5, 1, False)
+    sec_counter: bytes = bytes([0x10, 0x20, 0x30, 0x40])
     ies: list = field(default_factory=list)
     payload: bytes = b""
     # Keep only this many MAC bytes, to cut a header short
@@ -134,7 +139,7 @@ class Frame:
             level, key_mode, no_counter = self.sec
             out.append(level | key_mode << 3 | (no_counter and self.version == 2) << 5)
             if not (no_counter and self.version == 2):
-                out += bytes([0x10, 0x20, 0x30, 0x40])
+                out += self.sec_counter
             out += bytes(range(0xA0, 0xA0 + [0, 1, 5, 9][key_mode]))
         if self.ie_list():
             for element, content in self.ies:
@@ -160,17 +165,16 @@ class Frame:
         return n
 
     def time_correction(self):
-        """(seen, nack, corr) of the last Time Correction IE that fits in the frame."""
-        seen, nack, corr = False, False, 0
-        if self.cut is not None or not self.ie_list():
-            return seen, nack, corr
+        """(seen, nack, corr) of the first Time Correction IE of an unsecured ACK."""
+        if self.cut is not None or not self.ie_list() or self.security:
+            return False, False, 0
         for element, content in self.ies:
             if element in (IE_HT1, IE_HT2):
                 break
             if element == IE_TIME_CORRECTION and len(content) == 2:
                 word = int.from_bytes(bytes(content), "little")
-                seen, nack, corr = True, bool(word >> 15), signed(word & 0xFFF, 12)
-        return seen, nack, corr
+                return True, bool(word >> 15), signed(word & 0xFFF, 12)
+        return False, False, 0
 
 
 def time_correction_ie(corr_us, nack=False):
@@ -199,7 +203,7 @@ def classify(frame, cfg, good):
     keep = good and (cfg.promiscuous or (filter_ok and (data_cmd or frame.ftype == TYPE_BEACON)))
     ack_needed = (good and filter_ok and data_cmd and frame.ar and unicast and frame.has_dsn()
                   and frame.src_mode in (MODE_SHORT, MODE_EXT) and not cfg.scan)
-    ack_frame = good and filter_ok and frame.ftype == TYPE_ACK and frame.version == 2 and frame.has_dsn()
+    ack_frame = good and header_ok and frame.ftype == TYPE_ACK and frame.version == 2 and frame.has_dsn()
     consumed = header_ok and frame.ftype == TYPE_ACK
     return dict(keep=keep, ack_needed=ack_needed, ack_frame=ack_frame, consumed=consumed)
 
@@ -262,6 +266,7 @@ class RxBench:
         dut.context_slotframe.value = cfg.slotframe
         dut.context_channel.value = cfg.channel
         dut.asn.value = cfg.asn
+        dut.slot_running.value = int(cfg.running)
 
     async def _loop(self):
         while True:
@@ -435,7 +440,7 @@ class RxModel:
             keep, ack_needed = decision["keep"], decision["ack_needed"]
             deliver = keep and not duplicate and writable and not sync
             overflow = keep and not duplicate and not writable and not sync
-            nack = ack_needed and not duplicate and not writable
+            nack = ack_needed and not sync and not duplicate and not writable
             drop = (not good or (not keep and not decision["consumed"])) and not sync
             end_event = dict(ev_end=1, ev_good=int(good), ev_ack_frame=int(decision["ack_frame"]),
                              ev_ack_needed=int(ack_needed), ev_req_nack=int(nack))
@@ -465,7 +470,8 @@ class RxModel:
             if deliver:
                 sfd_time = (log[frame.sfd]["network_time"] - cfg.rx_latency) & NT_MASK
                 meta = [mac_len | ack_needed << 7 | cfg.slotframe << 9 | cfg.channel << 10 | cfg.scan << 14,
-                        cfg.asn & 0xFFFF_FFFF, (cfg.asn >> 32) | (sfd_time >> 32) << 16, sfd_time & 0xFFFF_FFFF]
+                        cfg.recorded_asn() & 0xFFFF_FFFF, (cfg.recorded_asn() >> 32) | (sfd_time >> 32) << 16,
+                        sfd_time & 0xFFFF_FFFF]
                 for word, offset in enumerate(META_WORDS):
                     self.at(end + offset, mem_addr=META_BASE + 4 * buffer + word, mem_data=(meta[word], 0xFFFF_FFFF))
                 self.at(end + FULL, ev_ready=1)
@@ -527,7 +533,8 @@ class RxModel:
             cfg = self.cfg
             meta0 = len(mac) | delivery["ack"] << 7 | cfg.slotframe << 9 | cfg.channel << 10 | cfg.scan << 14
             sfd_time = delivery["sfd_time"]
-            want = [meta0, cfg.asn & 0xFFFF_FFFF, (cfg.asn >> 32) | (sfd_time >> 32) << 16,
+            asn = cfg.recorded_asn()
+            want = [meta0, asn & 0xFFFF_FFFF, (asn >> 32) | (sfd_time >> 32) << 16,
                     sfd_time & 0xFFFF_FFFF]
             assert words[-4:] == want, f"buffer {buffer} metadata {[hex(w) for w in words[-4:]]} != " \
                 f"{[hex(w) for w in want]}"
@@ -631,7 +638,7 @@ async def promiscuous_and_scan(dut):
 
     for buffer in range(NUM_BUF):
         bench.release(bench.cycle + 1, buffer)
-    cfg.promiscuous, cfg.scan, cfg.channel, cfg.slotframe = False, True, 9, 1
+    cfg.promiscuous, cfg.scan, cfg.channel, cfg.slotframe, cfg.running = False, True, 9, 1, False
     await bench.run_until(bench.cycle + 3)
     bench.apply_config()
     model = RxModel(bench, first=bench.cycle + 2)
@@ -650,6 +657,7 @@ async def enhanced_ack(dut):
     cfg = bench.cfg
     cases = [
         dict(ies=[time_correction_ie(-5)]),
+        dict(ies=[time_correction_ie(5), time_correction_ie(-7, nack=True)]),
         dict(ies=[time_correction_ie(2047, nack=True)]),
         dict(ies=[time_correction_ie(-2048)]),
         dict(ies=[]),
@@ -660,6 +668,9 @@ async def enhanced_ack(dut):
         dict(ies=[time_correction_ie(33)], security=True, sec=(5, 2, False)),
         dict(ies=[time_correction_ie(-33)], security=True, sec=(5, 0, True)),
         dict(ies=[time_correction_ie(12)], security=True, sec=(7, 3, False)),
+        # Security level 2 and a frame counter that read as a Time Correction IE
+        dict(ies=[time_correction_ie(12)], security=True, sec=(2, 0, False),
+             sec_counter=bytes([0x0F, 0x05, 0x80, 0x00])),
         dict(ies=[time_correction_ie(9)], dst_mode=MODE_EXT, dst_addr=cfg.ext_addr),
         dict(ies=[time_correction_ie(9)], dst_addr=0x0777),
         dict(ies=[time_correction_ie(9)], version=1),
@@ -743,6 +754,9 @@ async def buffers_full(dut):
     for number in range(NUM_BUF + 2):
         sent = bench.send(data_frame(ar=True, dsn=number, payload=bytes([number]) * (number * 13 % 40)), at)
         at = sent.bytes_at[-1] + FULL + 4
+    # A sync frame that needs an ACK while every buffer is full
+    synced = bench.send(data_frame(ar=True, dsn=20), at, sync_frame=True)
+    at = synced.bytes_at[-1] + FULL + 4
     bench.release(at, 3)
     bench.release(at, 5)
     refill = bench.send(data_frame(ar=True, dsn=8), at + 2)
