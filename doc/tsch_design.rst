@@ -437,3 +437,148 @@ The flops are the two word buffers (56), the latched ASN (40), the divider
 (35), the CRC (16) and the DSN (8), most of them in gated groups. The
 byte selects of the ACK destination and of the ASN are the largest
 multiplexers.
+
+cty_tsch_rx
+-----------
+
+cty_tsch_rx takes every frame on the radio's RX port, walks its MAC header
+as the bytes arrive, checks the FCS and decides about the frame two cycles
+after its last byte. Its buffer writer, cty_tsch_rx_buf, reserves an RX
+buffer at the PHR, writes the frame without its FCS one word per four bytes,
+and writes the four metadata words after the decision. The unit has no
+state that depends on the schedule, so it listens in the same way whether
+the schedule runs, scans or is stopped.
+
+Header walk
+~~~~~~~~~~~
+
+A field pointer names the header field that the next PSDU byte belongs to:
+frame control, DSN, destination PAN ID, destination address, source PAN ID,
+source address, header IE descriptor, header IE content and payload. At
+the last byte of a field the pointer moves to the next field that the frame
+control asks for, so absent fields cost no cycle. The presence of the PAN
+IDs follows the frame version.
+
+.. list-table::
+   :header-rows: 1
+
+   * - version
+     - destination PAN ID present
+     - source PAN ID present
+   * - 0 and 1
+     - with a destination address
+     - with a source address and PAN ID compression clear
+   * - 2
+     - table 7-2 of IEEE 802.15.4-2015: with neither address and compression
+       set, with a destination address alone and compression clear, with two
+       extended addresses and compression clear, and with both addresses of
+       which one is short
+     - with a source address alone and compression clear, or with both
+       addresses, one of them short, and compression clear
+
+Sequence number suppression and IE present are read in version 2 frames
+only. A frame whose PSDU ends before its addressing fields are complete,
+a reserved addressing mode and version 3 leave the header incomplete, and
+such a frame is filtered out.
+
+The destination is not stored. Each byte of the destination PAN ID and
+address is compared, as it arrives, with the matching byte of PAN_ID,
+SHORT_ADDR or EXT_ADDR and with 0xFF, and four flags keep the results. The
+source address goes into eight byte lanes, because it becomes the ACK
+destination and its low 16 bits the duplicate key.
+
+Header IEs are walked only in an unsecured ACK frame of version 2 with IE
+present set. The walk stops at a descriptor with type 1, at element ID 0x7E
+or 0x7F, or at the FCS. The first Time Correction IE with a length of 2 is
+kept. Every other IE is skipped by its length.
+
+Decision
+~~~~~~~~
+
+A frame ends in cycle E: the cycle of its last PSDU byte, of a PHR with a
+length below 2, or of the SFD that cuts it. The FCS result is registered at
+the end of E, and the end pipeline runs in fixed cycles from there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - action
+   * - S + 2 (S is the SFD cycle)
+     - ``rx_seq_event.sfd`` with ``sfd_time``
+   * - E + 1
+     - filter and ACK rules applied, duplicate query for a frame that needs
+       an ACK, decision registered
+   * - E + 2
+     - ``end_frame`` with every end field, the TSU's sync report sampled,
+       the query made again and the record written, the last partial data
+       word written
+   * - E + 3
+     - RX_DROP or RX_OVERFLOW strobe
+   * - E + 6, E + 10, E + 14, E + 18
+     - metadata words 0 to 3 of a delivered frame
+   * - E + 19
+     - the RX_FULL bit set and RX_READY strobe
+
+The SFD strobe trails the radio's SFD by the same two cycles as end_frame
+trails the end, because the next SFD can come in the cycle of the last
+byte. The events of consecutive frames therefore come in air order. In a
+cycle with both sfd and end_frame, the end belongs to the earlier frame.
+
+A frame needs an ACK when its FCS is good, its header is complete, it is a
+data or MAC command frame whose destination PAN ID passes the filter, its
+destination address is SHORT_ADDR (below 0xFFFE) or EXT_ADDR, AR is set, it
+carries a DSN and a source address, and the block is not scanning. The
+security bit plays no part. The query at E + 1 gives the duplicate test.
+The query is repeated at E + 2, so that the record is written against the
+neighbor state that answers it, and a neighbor write that the queue takes
+at E + 1 is seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - end field
+     - valid
+   * - ``sfd_time``
+     - from the sfd strobe until the next SFD on the radio port
+   * - ``phr_len``, ``ack_dsn``, ``ack_nack``, ``ack_corr``, ``ack.dsn``,
+       ``ack.dst``, ``ack.dst_ext``
+     - from end_frame until the next PHR on the radio port
+   * - ``good``, ``ack_frame``, ``ack_needed``, ``ack.nack``
+     - in the end_frame cycle only
+   * - ``ack.corr_ticks``
+     - always 0, filled by the sequencer
+
+``ack.nack`` is cleared by the TSU's sync report in its cycle, so a sync
+frame that needs an ACK is acknowledged with NACK clear.
+
+Buffer writer
+~~~~~~~~~~~~~
+
+The writer has four states: IDLE, FRAME, END and META. A PHR with a length
+of 2 or more, in a cycle without an SFD, reserves the lowest buffer that is
+not full in that cycle, if the writer is IDLE. The reservation stands for
+the whole frame. A buffer released during the frame is not taken, and a
+frame that found no buffer is not written and counts as an overflow.
+
+Four byte lanes gather the payload. A full word is written in the cycle
+after its fourth byte, before the next byte can overwrite lane 0. The last
+partial word is written at E + 2, which is at least four cycles after the
+last full word even when the bytes are consecutive. The metadata fields
+are loaded at the PHR into one 104-bit gated register (SFD time, ASN, slot
+context, length and buffer index), and the ACK bits at E + 2. The words are
+formed from it as they are written, so no queue of words is kept.
+
+The writer is busy from the PHR until E + 18 for a delivered frame, until
+E + 2 for a frame that is not delivered, and until the cutting SFD for a
+cut frame. A PHR that comes while it is busy finds no buffer. At the air
+rate a preamble and SFD take 12,800 cycles, so only a test with compressed
+byte times can send a PHR within 19 cycles of the last byte before it.
+
+Area
+~~~~
+
+Synthesis gives 1,930 cells, of which 397 are flops and 20 clock gates,
+with 4.2 ns of setup slack at the slow corner. The metadata register (106
+flops), the source address (64) and the SFD time (48) are the largest
+groups, followed by the byte lanes (32), the CRC and the frame control.
