@@ -9,7 +9,7 @@ module cty_tsch_seq
     input seq_cfg_t regs_seq_cfg,
     input logic     tsu_tsch_sync,
 
-    // Slot clock; the ASN and the prefetch strobe are not needed here
+    // Slot clock, whose ASN and prefetch strobe go unused here
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_state_t  slot_all_state,
     input  slot_events_t slot_all_events,
@@ -18,7 +18,7 @@ module cty_tsch_seq
     input  nt_t          slot_seq_instant,
     output instant_req_t seq_slot_instant,
 
-    // Plan and outcome; only the frame length of a descriptor is read
+    // Plan and outcome, reading only the frame length of a descriptor
     /* verilator lint_off UNUSEDSIGNAL */
     input  plan_t                   txq_seq_plan,
     input  logic                    txq_seq_plan_valid,
@@ -32,7 +32,7 @@ module cty_tsch_seq
     output logic       seq_tx_abort,
     input  tx_status_t tx_seq_status,
 
-    // RX events; the correction field of the ACK content is formed here
+    // RX events, whose ACK correction field is formed here instead
     /* verilator lint_off UNUSEDSIGNAL */
     input  rx_event_t   rx_seq_event,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,7 +53,7 @@ module cty_tsch_seq
     output seq_regs_events_t seq_regs_events
 );
 
-  // The correction is kept to 20 bits; anything wider saturates in the ACK
+  // Keep 20 bits of the correction, because anything wider saturates
   localparam int unsigned CORR_W = 20;
   // The SFD of the cell's frame and the expected SFD both lie within
   // US_TICKS x (2^17 - 2) + RX_LATENCY ticks of the slot start, which is
@@ -274,7 +274,7 @@ module cty_tsch_seq
       end
 
       // Wait for the radio to start and take the whole frame
-      // The TX end instant may fire before the last byte is taken; it stays
+      // The TX end instant may fire before the last byte is taken. It stays
       // the instant on offer, so the ACK window is timed from it.
       SEQ_TX_SEND: begin
         if (radio_tsch_cca_abort && !started_q) begin
@@ -467,7 +467,7 @@ module cty_tsch_seq
     endcase
 
     // Cut the slot at its end
-    // A frame on air finishes in SEQ_TAIL; anything not yet on air is
+    // A frame on air finishes in SEQ_TAIL. Anything not yet on air is
     // withdrawn, and an ACK window that has not ended counts as no ACK.
     if (slot_end && (state_q != SEQ_IDLE)) begin
       cut = 1'b1;
@@ -652,9 +652,9 @@ module cty_tsch_seq
   end
 
   // Report one outcome per planned host frame
-  // A TSU frame gets no outcome; where a host frame would get NOT_SENT, the
-  // TSU frame is refused instead. The current slot goes first on the outcome
-  // port, so a dropped next plan waits a cycle if both fall in one cycle.
+  // A TSU frame gets no outcome and is refused where a host frame would get
+  // NOT_SENT. The current slot goes first on the outcome port, so a dropped
+  // next plan waits a cycle if both fall in one cycle.
   always_comb begin
     drop_want = next_valid_q && (next_drop_q || stop_event || (new_slot && !load));
     drop_emit = drop_want && (next_q.tsu || !next_q.frame || !result || current_q.tsu);

@@ -55,8 +55,8 @@ module cty_tsch_tx
   localparam int unsigned EXT_BYTES = EXT_ADDR_W / BYTE_W;
   localparam int unsigned ACK_TAIL_BYTES = 4;
 
-  // The divider takes the low DIV_W bits of the correction; a larger
-  // correction saturates for every US_TICKS, because 2^19 / 255 > 2047
+  // The divider takes the low DIV_W bits of the correction. A larger
+  // correction saturates for every US_TICKS, because 2^19 / 255 > 2047.
   localparam int unsigned DIV_W = 20;
   localparam int unsigned DIV_COUNT_W = $clog2(DIV_W + 1);
   localparam logic [CORR_US_W-1:0] CORR_MAX = {1'b0, {(CORR_US_W - 1) {1'b1}}};
