@@ -252,10 +252,12 @@ Data is stable while valid is high and ready is low.
   ``radio_tsch_cca_abort`` instead if CCA found the channel busy. It then
   takes no byte or discards the bytes it took, and the frame is not sent.
   A cca_abort in the same cycle as tx_start wins.
-* The radio takes bytes at its own pace and may take the first bytes before
-  tx_start. Valid falls in the cycle after the last FCS byte is taken, or in
-  the cycle after cca_abort. Valid falling before the last byte ends the
-  transmission.
+* The radio takes bytes at its own pace, as a radio does that keeps at
+  most one byte ahead of the air: it takes byte k of the frame (the PHR is
+  byte 0) no earlier than BYTE_TICKS × (k − 1) ticks after the frame's SFD
+  goes on air, and it may take the PHR before tx_start. Valid falls in the
+  cycle after the last FCS byte is taken, or in the cycle after cca_abort.
+  Valid falling before the last byte ends the transmission.
 * Once valid has risen, the block never lowers it before the frame ends by
   its last byte or by cca_abort. A stop, a time step or the end of the slot
   never withdraws a frame whose valid has risen.
@@ -276,9 +278,13 @@ grants the frame in a SYNC TX cell, ``tsch_tsu_tx_ready`` is low and the TSU
 sees no tx_start. From the cycle in which valid would rise for a frame of
 that cell, the block passes the TSU's valid and data to the radio and the
 radio's ready, tx_start and cca_abort back to the TSU in the same cycle, with
-no flop in between, until the TSU lowers its valid. The TSU therefore sees
-the radio as if it were connected directly, and its TX latency calibration
-is unchanged.
+no flop in between, until the radio has taken the PHR and the number of
+bytes it gives, or cca_abort ends the frame. The TSU therefore sees the
+radio as if it were connected directly, and its TX latency calibration is
+unchanged. The TSU holds its valid low at the first byte of its time field
+until its TX time exists, a few cycles after tx_start. A radio that keeps
+the byte rule above never asks for that byte so early, so the TSU's valid
+does not fall inside its frame.
 
 The block refuses a TSU frame by raising ``tsch_tsu_cca_abort`` for one
 cycle, always before any tx_start of that frame. The TSU then lowers its
@@ -886,9 +892,10 @@ A frame is kept when its FCS is good and it passes the filter:
 
 With CTRL.PROMISCUOUS set every frame with a good FCS is kept. A frame with
 an FCS failure, a truncated frame, and a frame that the filter rejects are
-dropped and raise RX_DROP, except an ACK frame taken in an ACK window, which
-is used by the sequencer and raises nothing. A frame that the TSU reports as
-its sync frame is never delivered and raises nothing.
+dropped and raise RX_DROP. An ACK frame (type 2) with a good FCS and a
+complete header is left to the sequencer, is not delivered unless
+PROMISCUOUS is set, and raises nothing. A frame that the TSU reports as its
+sync frame is never delivered and raises nothing.
 
 ACK decision
 ~~~~~~~~~~~~
@@ -896,12 +903,14 @@ ACK decision
 A frame needs an ACK when all of these hold: its FCS is good, it is a data
 or MAC command frame of version 0 to 2, its destination address equals
 SHORT_ADDR or EXT_ADDR (not broadcast) and its destination PAN ID passes the
-filter, AR is set, it has a DSN, and it has a source address. It gets one
-only when it is the frame of an RX cell of a running schedule (its SFD came
-while rx_on was high for that cell) and the sync flag is high in the cycle
-of its last byte. A
-frame that needs an ACK and does not get one is handled as a frame that
-needs none. The decisions for a frame that gets an ACK are taken in this
+filter, AR is set, it has a DSN, it has a source address, and the block is
+not in scan mode. The decision below is taken for every frame that needs an
+ACK. The sequencer sends the Enhanced ACK only for the frame of an RX cell
+(its SFD came while rx_on was high for that cell), and only when the sync
+flag is high at the ACK's valid instant and the slot has not ended. The
+delivery and the record follow the decision whether or not the ACK goes on
+air, so a sender that misses the ACK retries, and its retry is acknowledged
+from the record without a second delivery. The decisions are taken in this
 order:
 
 1. A frame that the TSU reports as its sync frame: ACK with NACK clear, not
@@ -916,7 +925,7 @@ order:
 4. Otherwise: ACK with NACK clear, delivered, and the record of a known
    sender becomes valid with the frame's DSN.
 
-A frame that gets no ACK never touches a record. It is delivered if it is
+A frame that needs no ACK never touches a record. It is delivered if it is
 kept and a buffer was reserved for it, and raises RX_OVERFLOW if it is kept
 and none was. Beacons, broadcasts, frames without AR and TSU sync frames
 therefore never change a record. The duplicate test compares DSNs for
@@ -934,10 +943,15 @@ ready.
 Buffers and metadata
 ~~~~~~~~~~~~~~~~~~~~
 
-There are seven RX buffers of 128 bytes. A pointer NEXT, 0 after reset,
-names the buffer after the one that took the last delivered frame. In the
-cycle of a frame's PHR, the first free buffer in the order NEXT, NEXT + 1,
-and so on modulo 7, is reserved for it, or none if all seven hold frames.
+There are seven RX buffers of 128 bytes. In the cycle of a frame's PHR, the
+lowest-numbered buffer whose RX_FULL bit is clear in that cycle is reserved
+for it, or none if all seven hold frames. A release that reaches the block
+in the PHR cycle is not seen by that choice, and a release during the frame
+does not change it. The buffer writer is busy with the previous frame until
+18 cycles after that frame's last byte if it was delivered, and 2 cycles
+after it otherwise. A PHR that comes while the writer is busy gets no
+buffer. Frames on air are thousands of cycles apart, so this matters only
+to a radio model that sends frames back to back.
 The frame is written without its FCS into the reserved buffer as it
 arrives, byte k in bits 8(k mod 4) + 7 to 8(k mod 4) of word k/4. Bytes
 beyond the length in its last word are not specified. A frame that is not
@@ -945,9 +959,8 @@ delivered frees its buffer again.
 
 A frame is delivered by writing its metadata and then setting its bit in
 RX_FULL and raising RX_READY. Delivery comes after the TSU's report cycle
-(at the earliest 3 cycles after the last byte) and within 16 cycles after
-the last byte. NEXT then names the following buffer. You release a buffer by
-writing a 1 to its bit in RX_FULL.
+exactly 19 cycles after the last byte, after the TSU's report cycle. You
+release a buffer by writing a 1 to its bit in RX_FULL.
 
 .. list-table::
    :header-rows: 1
@@ -966,16 +979,16 @@ writing a 1 to its bit in RX_FULL.
      - NACK, the NACK bit of that ACK
    * - 0
      - 9
-     - SLOTFRAME of the cell of the slot, 0 without a cell
+     - SLOTFRAME of the cell of the slot in the cycle of the PHR, 0 without a cell
    * - 0
      - 13:10
-     - CHANNEL, the channel index at the SFD
+     - CHANNEL, the channel index in the cycle of the PHR
    * - 0
      - 14
      - SCAN, received in scan mode
    * - 1
      - 31:0
-     - ASN[31:0] of the slot of the SFD, 0 while the schedule is not running
+     - ASN[31:0] of the slot in the cycle of the PHR, 0 while the schedule is not running
    * - 2
      - 7:0
      - ASN[39:32]
@@ -1006,6 +1019,11 @@ At the start of slot N the sequencer loads the plan and sets the channel.
   first frame is handled as the frame of the cell. If it gets an ACK, the
   Enhanced ACK follows at its instant.
 * Idle cell: nothing.
+
+The block sees an SFD two cycles after its strobe, so an SFD strobe in cycle
+S keeps rx_on high only when rx_on is still high in cycle S + 2. rx_on falls
+and the outcome of a TX cell is decided in the cycle after the block has
+seen the frame's end, which is three cycles after its last byte.
 
 Slot end
 ~~~~~~~~
