@@ -341,7 +341,9 @@ def test_rx_buffers_and_duplicates():
     fresh = decide(frame, 2, queue.neighbors, gets_ack=True)
     assert fresh.deliver
     buffers.release(0x7F)
-    assert buffers.reserve() == 0 and buffers.next == 0
+    assert buffers.reserve() == 0
+    buffers.deliver(0)
+    assert buffers.reserve() == 1
 
 
 def test_beacons_never_touch_the_record():

@@ -6,23 +6,20 @@ NUM_RX_BUF = 7
 
 
 class RxBuffers:
-    """Seven RX buffers, the FULL bits and the NEXT pointer."""
+    """Seven RX buffers and their FULL bits; a PHR takes the lowest free one."""
 
     def __init__(self):
         self.full = [False] * NUM_RX_BUF
-        self.next = 0
 
     def reserve(self):
         """Buffer reserved at a PHR, or None when all hold frames."""
-        for step in range(NUM_RX_BUF):
-            index = (self.next + step) % NUM_RX_BUF
+        for index in range(NUM_RX_BUF):
             if not self.full[index]:
                 return index
         return None
 
     def deliver(self, index):
         self.full[index] = True
-        self.next = (index + 1) % NUM_RX_BUF
 
     def release(self, mask):
         for index in range(NUM_RX_BUF):
