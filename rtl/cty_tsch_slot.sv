@@ -1,0 +1,599 @@
+// Clarity-TSCH slot clock
+
+module cty_tsch_slot
+  import cty_tsch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // TSU time port
+    input nt_t  tsu_tsch_network_time,
+    input logic tsu_tsch_sync,
+    input logic tsu_tsch_step,
+
+    // Configuration and commands
+    // RX latency and the CCA and turnaround lengths are used elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_cfg_t regs_slot_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input slot_cmd_t regs_slot_cmd,
+
+    // Instant service
+    input  instant_req_t seq_slot_instant,
+    output logic         slot_seq_fire,
+    output nt_t          slot_seq_instant,
+
+    // Modulo service and schedule setup
+    input  mod_req_t sched_slot_mod,
+    input  logic     sched_slot_ready,
+    output mod_ans_t slot_sched_mod,
+
+    // Slot state and events
+    output slot_state_t       slot_all_state,
+    output slot_events_t      slot_all_events,
+    output slot_regs_events_t slot_regs_events
+);
+
+  localparam int unsigned MULT_W = US_TICKS_W;
+  localparam int unsigned MCAND_W = US_W + MULT_W - 1;
+  localparam int unsigned STEP_W = $clog2(MULT_W);
+  localparam int unsigned LEAD_SHIFT = $clog2(START_LEAD);
+  localparam int unsigned DIV_COUNT_W = $clog2(ASN_W + 1);
+  localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(MULT_W - 1);
+
+  typedef enum logic [1:0] {
+    MODE_IDLE,
+    MODE_PENDING,
+    MODE_RUNNING
+  } mode_e;
+
+  typedef enum logic [2:0] {
+    PHASE_IDLE,
+    PHASE_NEXT,
+    PHASE_PRE,
+    PHASE_PREFETCH,
+    PHASE_START
+  } phase_e;
+
+  typedef enum logic [1:0] {
+    JOB_NONE,
+    JOB_SEQ,
+    JOB_SLOT
+  } job_e;
+
+  typedef enum logic [1:0] {
+    STAGE_TEMPLATE,
+    STAGE_BYTES,
+    STAGE_LEAD
+  } stage_e;
+
+  // Near-instant flags of a comparator, from the last cycle's difference
+  typedef struct packed {
+    logic ahead;
+    logic minus_one;
+    logic minus_two;
+  } near_t;
+
+  // Pick a template length for an instant
+  // The CCA and turnaround lengths have no instant
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic us_t template_pick(template_t tmpl, ts_select_e select);
+    /* verilator lint_on UNUSEDSIGNAL */
+    case (select)
+      TS_CCA_OFFSET:   return tmpl.cca_offset;
+      TS_TX_OFFSET:    return tmpl.tx_offset;
+      TS_RX_OFFSET:    return tmpl.rx_offset;
+      TS_RX_ACK_DELAY: return tmpl.rx_ack_delay;
+      TS_TX_ACK_DELAY: return tmpl.tx_ack_delay;
+      TS_RX_END:       return tmpl.rx_wait;
+      TS_ACK_WAIT:     return tmpl.ack_wait;
+      TS_MAX_ACK:      return tmpl.max_ack;
+      TS_MAX_TX:       return tmpl.max_tx;
+      TS_LENGTH:       return tmpl.length;
+      default:         return '0;
+    endcase
+  endfunction
+
+  // Classify a difference NT - instant near zero
+  function automatic near_t near_flags(nt_t diff);
+    near_t flags;
+    logic  high_ones;
+    high_ones = &diff[NT_W-1:1];
+    flags.ahead = !diff[NT_W-1];
+    flags.minus_one = high_ones && diff[0];
+    flags.minus_two = high_ones && !diff[0];
+    return flags;
+  endfunction
+
+  // Test an instant for reached from last cycle's flags and this cycle's advance
+  function automatic logic near_reached(near_t flags, logic by_one, logic by_two);
+    return flags.ahead || (by_one && flags.minus_one) || (by_two && flags.minus_two);
+  endfunction
+
+  // Control state
+  mode_e                      mode_q;
+  mode_e                      mode_d;
+  phase_e                     phase_q;
+  phase_e                     phase_d;
+  job_e                       job_q;
+  job_e                       job_d;
+  stage_e                     stage_q;
+  stage_e                     stage_d;
+  logic         [ STEP_W-1:0] step_q;
+  logic         [ STEP_W-1:0] step_d;
+  logic                       stopping_q;
+  logic                       start_check_q;
+  logic                       event_written_q;
+  logic                       seq_done_q;
+  logic                       seq_fired_q;
+  logic                       seq_written_q;
+  logic                       sync_q;
+  logic         [        1:0] time_low_q;
+  near_t                      event_near_q;
+  near_t                      seq_near_q;
+  near_t                      late_near_q;
+  lead_select_e               lead_q;
+
+  // Wide registers
+  nt_t                        slot_start_q;
+  nt_t                        next_start_q;
+  nt_t                        event_q;
+  nt_t                        seq_q;
+  asn_t                       asn_q;
+  logic         [MCAND_W-1:0] mcand_q;
+  logic         [MCAND_W-1:0] mcand_d;
+  logic         [ MULT_W-1:0] mult_q;
+  logic         [ MULT_W-1:0] mult_d;
+  logic         [PHR_LEN_W:0] bytes_q;
+
+  // Time advance of this cycle
+  logic         [        1:0] time_delta;
+  logic                       advance_one;
+  logic                       advance_two;
+  nt_t                        event_diff;
+  nt_t                        seq_diff;
+  near_t                      late_flags;
+
+  // Events of the cycle
+  logic                       active;
+  logic                       event_reached;
+  logic                       seq_reached;
+  logic                       run_idle;
+  logic                       run_refused;
+  logic                       run_step;
+  logic                       run_late;
+  logic                       run_ok;
+  logic                       start_reached;
+  logic                       start_fire;
+  logic                       slot_begin;
+  logic                       slot_end_stop;
+  logic                       prefetch_fire;
+  logic                       time_lost;
+  logic                       pending_stop;
+  logic                       stop_now;
+
+  // Adder and its operands
+  logic                       seq_request;
+  logic                       slot_job_wanted;
+  logic                       slot_load;
+  logic                       stepping;
+  logic                       add_en;
+  logic                       subtract;
+  logic                       stage_last;
+  logic                       seq_finish;
+  logic                       slot_finish;
+  nt_t                        augend;
+  nt_t                        addend;
+  nt_t                        sum;
+  us_t                        operand;
+  logic         [ LEAD_W-1:0] lead_ticks;
+
+  // Register enables
+  logic                       slot_start_en;
+  logic                       asn_en;
+  logic                       next_start_en;
+  logic                       event_en;
+  logic                       seq_en;
+  nt_t                        next_start_d;
+  nt_t                        event_d;
+  nt_t                        seq_d;
+  asn_t                       asn_d;
+
+  // Track the advance of network time
+  always_comb begin
+    time_delta  = tsu_tsch_network_time[1:0] - time_low_q;
+    advance_one = time_delta != 2'd0;
+    advance_two = time_delta[1];
+  end
+
+  // Compare against the armed instants
+  // The difference is registered as flags near zero, so that an instant is
+  // seen in the first cycle in which it is reached without a 48-bit carry
+  // chain on the event path. The flags are valid once the instant has been
+  // stable for one cycle.
+  always_comb begin
+    event_diff = tsu_tsch_network_time - event_q;
+    seq_diff = tsu_tsch_network_time - seq_q;
+    late_flags.ahead = !event_diff[NT_W-1] ||
+        ((&event_diff[NT_W-1:LEAD_SHIFT]) && (|event_diff[LEAD_SHIFT-1:0]));
+    late_flags.minus_one = (&event_diff[NT_W-1:LEAD_SHIFT]) && (event_diff[LEAD_SHIFT-1:0] == '0);
+    late_flags.minus_two = (&event_diff[NT_W-1:LEAD_SHIFT+1]) && !event_diff[LEAD_SHIFT] &&
+        (&event_diff[LEAD_SHIFT-1:0]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_low_q   <= '0;
+      event_near_q <= '0;
+      seq_near_q   <= '0;
+      late_near_q  <= '0;
+      sync_q       <= 1'b0;
+    end else begin
+      time_low_q   <= tsu_tsch_network_time[1:0];
+      event_near_q <= near_flags(event_diff);
+      seq_near_q   <= near_flags(seq_diff);
+      late_near_q  <= late_flags;
+      sync_q       <= tsu_tsch_sync;
+    end
+  end
+
+  // Decode the start command and the instants
+  always_comb begin
+    active = mode_q != MODE_IDLE;
+    event_reached = !event_written_q && near_reached(event_near_q, advance_one, advance_two);
+    seq_reached = !seq_written_q && near_reached(seq_near_q, advance_one, advance_two);
+
+    // Check a start command in order: refusal, step, lead
+    run_idle = regs_slot_cmd.run && !active;
+    run_refused = regs_slot_cmd.run && (active || !tsu_tsch_sync);
+    run_step = run_idle && tsu_tsch_sync && tsu_tsch_step;
+    run_late = run_idle && tsu_tsch_sync && !tsu_tsch_step &&
+        near_reached(late_near_q, advance_one, advance_two);
+    run_ok = run_idle && tsu_tsch_sync && !tsu_tsch_step && !run_late;
+
+    // Fire the slot instants
+    // The first evaluation of an armed slot start decides whether its slot
+    // has already begun.
+    start_reached = (phase_q == PHASE_START) && event_reached && !tsu_tsch_step;
+    start_fire = start_reached && !start_check_q;
+    slot_begin = start_fire && !stopping_q;
+    slot_end_stop = start_fire && stopping_q;
+    prefetch_fire = (phase_q == PHASE_PREFETCH) && event_reached && !tsu_tsch_step &&
+        ((mode_q == MODE_RUNNING) || sched_slot_ready);
+    time_lost = active && (tsu_tsch_step || (start_reached && start_check_q));
+    pending_stop = regs_slot_cmd.stop && (mode_q == MODE_PENDING) && !start_fire;
+    stop_now = time_lost || slot_end_stop || pending_stop;
+  end
+
+  // Step the mode and the slot phase
+  always_comb begin
+    mode_d  = mode_q;
+    phase_d = phase_q;
+    case (mode_q)
+      MODE_IDLE:    if (run_ok) mode_d = MODE_PENDING;
+      MODE_PENDING: if (start_fire) mode_d = MODE_RUNNING;
+      MODE_RUNNING: ;
+      default:      mode_d = MODE_IDLE;
+    endcase
+
+    case (phase_q)
+      PHASE_IDLE:     if (run_ok) phase_d = PHASE_NEXT;
+      PHASE_NEXT:     if (slot_finish) phase_d = PHASE_PRE;
+      PHASE_PRE:      if (slot_finish) phase_d = PHASE_PREFETCH;
+      PHASE_PREFETCH: if (prefetch_fire) phase_d = PHASE_START;
+      PHASE_START:    if (slot_begin) phase_d = PHASE_NEXT;
+      default:        phase_d = PHASE_IDLE;
+    endcase
+
+    if (stop_now) begin
+      mode_d  = MODE_IDLE;
+      phase_d = PHASE_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q          <= MODE_IDLE;
+      phase_q         <= PHASE_IDLE;
+      stopping_q      <= 1'b0;
+      start_check_q   <= 1'b0;
+      event_written_q <= 1'b0;
+    end else begin
+      mode_q          <= mode_d;
+      phase_q         <= phase_d;
+      event_written_q <= event_en;
+      if (mode_d == MODE_IDLE) stopping_q <= 1'b0;
+      else if (regs_slot_cmd.stop && ((mode_q == MODE_RUNNING) || start_fire)) stopping_q <= 1'b1;
+      if (prefetch_fire) start_check_q <= 1'b1;
+      else if (!event_written_q) start_check_q <= 1'b0;
+    end
+  end
+
+  // Choose the adder job
+  // An instant request takes the adder at once. A slot computation that it
+  // interrupts starts again from its copy, because its sources are stable.
+  always_comb begin
+    seq_request = seq_slot_instant.valid && !tsu_tsch_step;
+    slot_job_wanted = ((phase_q == PHASE_NEXT) || (phase_q == PHASE_PRE)) && !stop_now;
+    slot_load = slot_job_wanted && !seq_request && (job_q == JOB_NONE);
+    stepping = job_q != JOB_NONE;
+    add_en = stepping && mult_q[0];
+    stage_last = (stage_q == STAGE_LEAD) || (step_q == STEP_LAST);
+    seq_finish = (job_q == JOB_SEQ) && (stage_q == STAGE_LEAD) && !seq_request && !tsu_tsch_step;
+    slot_finish = (job_q == JOB_SLOT) && stage_last && !seq_request && !stop_now;
+    subtract = ((job_q == JOB_SEQ) && (stage_q == STAGE_LEAD)) ||
+        ((job_q == JOB_SLOT) && (phase_q == PHASE_PRE));
+
+    // Select the accumulator and add the shifted operand
+    if (job_q == JOB_SEQ) augend = seq_q;
+    else if (phase_q == PHASE_NEXT) augend = next_start_q;
+    else augend = event_q;
+    addend = NT_W'(mcand_q);
+    sum = augend + (subtract ? ~addend : addend) + NT_W'(subtract);
+
+    // Select the operands of the next stage
+    if (seq_request) operand = template_pick(regs_slot_cfg.template, seq_slot_instant.offset);
+    else if (phase_q == PHASE_NEXT) operand = regs_slot_cfg.template.length;
+    else operand = regs_slot_cfg.prefetch;
+    case (lead_q)
+      LEAD_TX:  lead_ticks = regs_slot_cfg.tx_lead;
+      LEAD_CCA: lead_ticks = regs_slot_cfg.tx_lead_cca;
+      default:  lead_ticks = '0;
+    endcase
+  end
+
+  // Step the adder job
+  always_comb begin
+    job_d   = job_q;
+    stage_d = stage_q;
+    step_d  = step_q + 1'b1;
+    mcand_d = mcand_q << 1;
+    mult_d  = mult_q >> 1;
+    if (seq_request) begin
+      job_d   = JOB_SEQ;
+      stage_d = STAGE_TEMPLATE;
+      step_d  = '0;
+      mcand_d = MCAND_W'(operand);
+      mult_d  = regs_slot_cfg.us_ticks;
+    end else if (slot_load) begin
+      job_d   = JOB_SLOT;
+      stage_d = STAGE_TEMPLATE;
+      step_d  = '0;
+      mcand_d = MCAND_W'(operand);
+      // The first slot start is START_TIME itself, so its length is not added
+      mult_d  = ((phase_q == PHASE_NEXT) && (mode_q != MODE_RUNNING)) ? '0 : regs_slot_cfg.us_ticks;
+    end else if (stepping && stage_last) begin
+      step_d = '0;
+      if ((job_q == JOB_SEQ) && (stage_q == STAGE_TEMPLATE)) begin
+        stage_d = STAGE_BYTES;
+        mcand_d = MCAND_W'(regs_slot_cfg.byte_ticks);
+        mult_d  = bytes_q;
+      end else if ((job_q == JOB_SEQ) && (stage_q == STAGE_BYTES)) begin
+        stage_d = STAGE_LEAD;
+        mcand_d = MCAND_W'(lead_ticks);
+        mult_d  = MULT_W'(1);
+      end else begin
+        job_d = JOB_NONE;
+      end
+    end
+    // Drop a job that loses its purpose
+    if (tsu_tsch_step && (job_q == JOB_SEQ) && !seq_request) job_d = JOB_NONE;
+    if (stop_now && (job_q == JOB_SLOT) && !seq_request) job_d = JOB_NONE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q   <= JOB_NONE;
+      stage_q <= STAGE_TEMPLATE;
+      step_q  <= '0;
+      lead_q  <= LEAD_NONE;
+    end else begin
+      job_q   <= job_d;
+      stage_q <= stage_d;
+      step_q  <= step_d;
+      if (seq_request) lead_q <= seq_slot_instant.lead;
+    end
+  end
+
+  cty_gated_reg #(
+      .WIDTH(MCAND_W + MULT_W)
+  ) u_operands (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (seq_request || slot_load || stepping),
+      .d    ({mcand_d, mult_d}),
+      .q    ({mcand_q, mult_q})
+  );
+
+  cty_gated_reg #(
+      .WIDTH(PHR_LEN_W + 1)
+  ) u_bytes (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (seq_request),
+      .d    (seq_slot_instant.bytes),
+      .q    (bytes_q)
+  );
+
+  // Load the slot times
+  always_comb begin
+    slot_start_en = run_ok || slot_begin;
+    asn_en = run_ok || (slot_begin && (mode_q == MODE_RUNNING));
+    asn_d = run_ok ? regs_slot_cfg.start_asn : asn_q + 1'b1;
+
+    next_start_en = (slot_load && (phase_q == PHASE_NEXT)) ||
+        ((job_q == JOB_SLOT) && (phase_q == PHASE_NEXT) && add_en && !seq_request);
+    next_start_d = slot_load ? slot_start_q : sum;
+
+    // Follow START_TIME while stopped, for the lead check of a start
+    event_en = !active || prefetch_fire || (slot_load && (phase_q == PHASE_PRE)) ||
+        ((job_q == JOB_SLOT) && (phase_q == PHASE_PRE) && add_en && !seq_request);
+    if (!active) event_d = regs_slot_cfg.start_time;
+    else if (prefetch_fire || slot_load) event_d = next_start_q;
+    else event_d = sum;
+
+    seq_en = seq_request || ((job_q == JOB_SEQ) && add_en);
+    seq_d  = seq_request ? seq_slot_instant.base : sum;
+  end
+
+  cty_gated_reg #(
+      .WIDTH(NT_W)
+  ) u_slot_start (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (slot_start_en),
+      .d    (event_q),
+      .q    (slot_start_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(ASN_W)
+  ) u_asn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (asn_en),
+      .d    (asn_d),
+      .q    (asn_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(NT_W)
+  ) u_next_start (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (next_start_en),
+      .d    (next_start_d),
+      .q    (next_start_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(NT_W)
+  ) u_event (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (event_en),
+      .d    (event_d),
+      .q    (event_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(NT_W)
+  ) u_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (seq_en),
+      .d    (seq_d),
+      .q    (seq_q)
+  );
+
+  // Track the instant of the sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_done_q    <= 1'b0;
+      seq_fired_q   <= 1'b0;
+      seq_written_q <= 1'b0;
+    end else begin
+      seq_written_q <= seq_en;
+      if (seq_slot_instant.valid || tsu_tsch_step) begin
+        seq_done_q  <= 1'b0;
+        seq_fired_q <= 1'b0;
+      end else begin
+        if (seq_finish) seq_done_q <= 1'b1;
+        if (slot_seq_fire) seq_fired_q <= 1'b1;
+      end
+    end
+  end
+
+  assign slot_seq_fire = seq_done_q && !seq_fired_q && seq_reached && !seq_slot_instant.valid &&
+      !tsu_tsch_step;
+  assign slot_seq_instant = seq_q;
+
+  // Serial modulo, restoring remainder
+  logic                   div_busy_q;
+  logic                   div_done_q;
+  logic [DIV_COUNT_W-1:0] div_count_q;
+  asn_t                   div_dividend_q;
+  logic [  SF_SIZE_W-1:0] div_divisor_q;
+  logic [  SF_SIZE_W-1:0] div_rem_q;
+  logic [    SF_SIZE_W:0] div_shifted;
+  logic [  SF_SIZE_W+1:0] div_trial;
+  logic [  SF_SIZE_W-1:0] div_rem_d;
+  logic                   div_last;
+
+  always_comb begin
+    div_shifted = {div_rem_q, div_dividend_q[ASN_W-1]};
+    div_trial = {1'b0, div_shifted} - {2'b00, div_divisor_q};
+    div_rem_d = div_trial[SF_SIZE_W+1] ? div_shifted[SF_SIZE_W-1:0] : div_trial[SF_SIZE_W-1:0];
+    div_last = div_count_q == DIV_COUNT_W'(1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_busy_q  <= 1'b0;
+      div_done_q  <= 1'b0;
+      div_count_q <= '0;
+    end else begin
+      div_done_q <= div_busy_q && div_last && !sched_slot_mod.valid;
+      if (sched_slot_mod.valid) begin
+        div_busy_q  <= 1'b1;
+        div_count_q <= DIV_COUNT_W'(ASN_W);
+      end else if (div_busy_q) begin
+        div_busy_q  <= !div_last;
+        div_count_q <= div_count_q - 1'b1;
+      end
+    end
+  end
+
+  cty_gated_reg #(
+      .WIDTH(ASN_W)
+  ) u_dividend (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sched_slot_mod.valid || div_busy_q),
+      .d    (sched_slot_mod.valid ? sched_slot_mod.dividend : div_dividend_q << 1),
+      .q    (div_dividend_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(SF_SIZE_W)
+  ) u_divisor (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sched_slot_mod.valid),
+      .d    (sched_slot_mod.divisor),
+      .q    (div_divisor_q)
+  );
+
+  cty_gated_reg #(
+      .WIDTH(SF_SIZE_W)
+  ) u_remainder (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (sched_slot_mod.valid || div_busy_q),
+      .d    (sched_slot_mod.valid ? '0 : div_rem_d),
+      .q    (div_rem_q)
+  );
+
+  assign slot_sched_mod.valid = div_done_q;
+  assign slot_sched_mod.remainder = div_rem_q;
+
+  // Drive the state and the events
+  always_comb begin
+    slot_all_state.running = mode_q == MODE_RUNNING;
+    slot_all_state.pending = mode_q == MODE_PENDING;
+    slot_all_state.asn = asn_q;
+    slot_all_state.slot_start = slot_start_q;
+
+    slot_all_events.slot_start = slot_begin;
+    slot_all_events.prefetch = prefetch_fire && !stopping_q;
+    slot_all_events.time_lost = time_lost;
+    slot_all_events.stopped = stop_now;
+
+    slot_regs_events.started = start_fire && (mode_q == MODE_PENDING);
+    slot_regs_events.start_late = run_late;
+    slot_regs_events.run_refused = run_refused;
+    slot_regs_events.time_lost = time_lost || run_step;
+    slot_regs_events.sync_lost = active && sync_q && !tsu_tsch_sync;
+  end
+
+endmodule
