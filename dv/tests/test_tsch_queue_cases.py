@@ -1,0 +1,1095 @@
+"""Top-level cocotb tests of the TSCH queue, ACK, retry and duplicate rules."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from dv.model.tsch.frames import (
+    ACK,
+    DATA,
+    Filter,
+    air_bytes,
+    build_frame,
+    enhanced_ack,
+    host_air_bytes,
+    parse_header,
+    time_correction,
+    verdict,
+    with_fcs,
+)
+from dv.model.tsch.queue import (
+    CCA_BUSY,
+    NOT_SENT,
+    OUT_NO_ACK,
+    SENT,
+    ACK_OK,
+    Csma,
+    TxQueue,
+    prefetch,
+)
+from dv.model.tsch.regs import (
+    CCA_FAIL,
+    DONE,
+    FREE,
+    IRQ,
+    LOCKED,
+    NO_ACK,
+    OK,
+    QUEUED,
+    RAM_BASE,
+    REGISTERS,
+    csma_word,
+    irq_mask,
+    nbr_word,
+    queue_word,
+)
+from dv.model.tsch.rx import RxBuffers, apply_record, decide
+from dv.model.tsch.schedule import NBR_ANY, NT_MASK, Link, reached, signed48
+from dv.tb.tsch_env import TschEnv, now_fs, short_template
+from dv.tb.tsch_radio import TICK_FS
+
+TIMEOUT = {"timeout_time": 30, "timeout_unit": "ms"}
+PAN = 0xABCD
+ADDR = [0x0011, 0x0022]
+RX_LATENCY = 40
+RADIO_LEAD = 600
+RADIO_LEAD_CCA = 700
+ONE_US = 80
+CHECK = 6000
+STATE_NAMES = {FREE: "FREE", QUEUED: "QUEUED", LOCKED: "LOCKED", DONE: "DONE"}
+
+
+def template():
+    tmpl = short_template(tx_lead=RADIO_LEAD + 2, tx_lead_cca=RADIO_LEAD_CCA + 2, rx_latency=RX_LATENCY)
+    problems = tmpl.host_constraints(radio_delay=RX_LATENCY + 2)
+    assert not problems, f"template breaks {problems}"
+    return tmpl
+
+
+def first_cycle_reached(node, instant):
+    """Index of the edge that ends the first cycle whose network time has reached instant."""
+    t_now = now_fs()
+    delta = signed48(instant - node.nt_of_fs(t_now))
+    edge = node.edge_at(t_now + delta * TICK_FS) - 4
+    while not reached(node.nt_in_cycle(edge), instant):
+        edge += 1
+    while reached(node.nt_in_cycle(edge - 1), instant):
+        edge -= 1
+    return edge
+
+
+def unpack_status(word):
+    correction = word >> 16 & 0xFFF
+    correction = correction - 0x1000 if correction & 0x800 else correction
+    return {"state": word & 3, "result": word >> 2 & 3, "retries": word >> 4 & 0xF, "correction": correction}
+
+
+def unpack_nbr(word):
+    return {"key": word & 0xFFFF, "valid": word >> 16 & 1, "be": word >> 17 & 0xF, "window": word >> 21 & 0x7F,
+            "record_valid": word >> 28 & 1}
+
+
+def frame_kind(frame):
+    header = parse_header(frame.psdu[:-2]) if len(frame.psdu) >= 4 else None
+    return None if header is None else header.frame_type
+
+
+class Net:
+    """Nodes of one test that share a schedule start, with the slot arithmetic of the template."""
+
+    def __init__(self, dut, env, tmpl):
+        self.dut = dut
+        self.env = env
+        self.tmpl = tmpl
+        self.nodes = env.nodes
+        self.start_asn = 0
+        self.start_time = 0
+        self.log = dut._log
+
+    async def start(self, start_asn, lead=6000, nodes=None):
+        node = self.nodes[0]
+        self.start_asn = start_asn
+        self.start_time = (node.nt_of_fs(now_fs()) + lead) & NT_MASK
+        for each in nodes or self.nodes:
+            await each.start_schedule(start_asn, self.start_time)
+        self.log.info("schedule starts at ASN %#x, network time %#x", start_asn, self.start_time)
+
+    def slot_start(self, asn):
+        return self.tmpl.slot_start(self.start_time, self.start_asn, asn)
+
+    def asn_at(self, nt):
+        return self.start_asn + signed48(nt - self.start_time) // self.tmpl.slot_ticks
+
+    def frame_asn(self, frame):
+        return self.asn_at(int(self.nodes[0].ticks_of_fs(frame.sfd_fs)) & NT_MASK)
+
+    def prefetch_cycle(self, node, asn):
+        """Prefetch cycle P in slot asn, which fixes the plan of slot asn + 1."""
+        return first_cycle_reached(node, self.tmpl.prefetch_instant(self.slot_start(asn))) + 1
+
+    async def wait_slot(self, asn, offset=CHECK, node=None):
+        await (node or self.nodes[0]).wait_nt(self.slot_start(asn), offset)
+
+    def frames(self, tx, kind=None):
+        return [f for f in self.env.air.frames if f.tx == tx and (kind is None or frame_kind(f) == kind)]
+
+    def ack_after(self, frame, rx):
+        """The first frame that node rx sent after frame."""
+        later = [f for f in self.env.air.frames if f.tx == rx and f.sfd_fs > frame.sfd_fs]
+        return min(later, key=lambda f: f.sfd_fs) if later else None
+
+
+async def make_net(dut, seed, nodes=2, ppm=None, csma=None, hops=(4,)):
+    rng = random.Random(seed)
+    ppm = ppm if ppm is not None else [rng.uniform(-200, 200) for _ in range(nodes)]
+    env = TschEnv(dut, nodes=nodes, ppm=ppm, seed=seed)
+    for node in env.nodes:
+        node.radio.lead, node.radio.lead_cca = RADIO_LEAD, RADIO_LEAD_CCA
+        node.rx_latency_true = RX_LATENCY
+    await env.start()
+    tmpl = template()
+    for node in env.nodes:
+        node.radio.byte_periods = tmpl.byte_ticks
+        await node.setup(tmpl, csma=csma, pan_id=PAN, short_addr=ADDR[node.index])
+        await node.write("IRQ_ENABLE", 0xFFF)
+        await node.set_hopping(list(hops))
+        if nodes > 1:
+            await node.write("NBR0", nbr_word(ADDR[1 - node.index]))
+    return Net(dut, env, tmpl)
+
+
+async def desc_status(node, index):
+    return unpack_status(await node.read(f"DESC{index}_STATUS"))
+
+
+async def nbr_status(node, index):
+    name = "NBR_ANY" if index == NBR_ANY else f"NBR{index}"
+    return unpack_nbr(await node.read(name))
+
+
+async def queue_frame(node, index, body, neighbor, asn_offset=0):
+    await node.write_frame(index, body)
+    await node.write(f"DESC{index}_QUEUE", queue_word(len(body), neighbor, asn_offset))
+
+
+async def wait_done(node, index, limit_cycles=200_000, poll=64):
+    for _ in range(limit_cycles // poll):
+        status = await desc_status(node, index)
+        if status["state"] == DONE:
+            return status
+        await node.cycles(poll)
+    raise AssertionError(f"node {node.index}: descriptor {index} not DONE within {limit_cycles} cycles, "
+                         f"status {status}")
+
+
+async def wait_rx_full(node, mask, limit_cycles=100_000, poll=32):
+    for _ in range(limit_cycles // poll):
+        full = await node.read("RX_FULL")
+        if full & mask == mask:
+            return full
+        await node.cycles(poll)
+    raise AssertionError(f"node {node.index}: RX_FULL never covered {mask:#x}")
+
+
+def expect_status(got, state, result=OK, retries=0, correction=None, what=""):
+    expected = {"state": state, "result": result, "retries": retries}
+    seen = {key: got[key] for key in expected}
+    assert seen == expected, f"{what}: descriptor {seen}, expected {expected}"
+    if correction is not None:
+        assert got["correction"] == correction, f"{what}: TIME_CORRECTION {got['correction']}, expected {correction}"
+
+
+def data_body(dsn, src, dst, length, rng, ar=True, security=False, version=1):
+    header = build_frame(DATA, dsn=dsn, dst_pan=PAN, dst=dst, src=src, ar=ar, security=security,
+                         version=version)
+    return header + bytes(rng.getrandbits(8) for _ in range(length - len(header)))
+
+
+class RxSide:
+    """A receiving node's buffers and duplicate records as the model keeps them."""
+
+    def __init__(self, node, senders):
+        self.node = node
+        self.buffers = RxBuffers()
+        self.queue = TxQueue()
+        for index, key in senders.items():
+            self.queue.write_neighbor(index, key, True)
+        self.filter = Filter(PAN, ADDR[node.index])
+
+    def receive(self, psdu, gets_ack=True, tsu=False):
+        check = verdict(psdu, self.filter)
+        buffer = self.buffers.reserve()
+        result = decide(check, buffer, self.queue.neighbors, gets_ack, tsu)
+        if result.deliver:
+            self.buffers.deliver(buffer)
+        apply_record(self.queue.neighbors, result)
+        return result, buffer
+
+
+# Unicast with AR: ACK_OK, SFD instants and time corrections at +-200 ppm
+@cocotb.test(**TIMEOUT)
+async def test_unicast_ack_timing(dut):
+    net = await make_net(dut, 21, ppm=[+200, -200], hops=(4, 9, 13))
+    tmpl = net.tmpl
+    rng = random.Random(21)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 2, [Link(0, tx=True, neighbor=0), Link(1, rx=True)], start_index=1)
+    await node1.set_slotframe(0, 2, [Link(0, rx=True), Link(1, tx=True, neighbor=0)], start_index=1)
+    bodies = {}
+    lengths = [125, 20, 64]
+    for node in net.nodes:
+        other = 1 - node.index
+        for d, length in enumerate(lengths):
+            body = data_body(0x10 * (node.index + 1) + d, ADDR[node.index], ADDR[other], length, rng)
+            bodies[(node.index, d)] = body
+            await queue_frame(node, d, body, 0)
+    await net.start(0x2001)
+    await net.wait_slot(0x2001 + 2 * len(lengths) + 1)
+
+    worst = {"tx": 0, "ack": 0, "correction": 0}
+    for (tx, d), body in sorted(bodies.items()):
+        rx = 1 - tx
+        sender, receiver = net.nodes[tx], net.nodes[rx]
+        frame = next(f for f in net.frames(tx, DATA) if f.psdu[:-2] == body)
+        asn = net.frame_asn(frame)
+        dut._log.info("node %d descriptor %d: sent in ASN %#x", tx, d, asn)
+        assert bytes(frame.data) == host_air_bytes(body, len(body))
+        expected_sfd = tmpl.tx_sfd(net.slot_start(asn))
+        tx_error = float(sender.ticks_of_fs(frame.sfd_fs) - expected_sfd)
+
+        # receiver's SFD time and the correction that it must report
+        reception = next(r for r in receiver.rx.received if r.frame is frame)
+        rx_sfd = (receiver.nt_in_cycle(reception.sfd_edge) - RX_LATENCY) & NT_MASK
+        correction = time_correction(expected_sfd, rx_sfd, tmpl.us_ticks)
+        ack = net.ack_after(frame, rx)
+        assert ack is not None, f"no ACK after node {tx}'s frame in ASN {asn:#x}"
+        expected_ack = enhanced_ack(body[2], ADDR[tx].to_bytes(2, "little"), correction)
+        assert ack.psdu == expected_ack, f"ACK {ack.psdu.hex()}, expected {expected_ack.hex()}"
+        assert not ack.cca, "an Enhanced ACK went with tx_cca"
+        rx_end = tmpl.frame_end(rx_sfd, len(body) + 2)
+        ack_error = float(receiver.ticks_of_fs(ack.sfd_fs) - tmpl.ack_sfd(rx_end))
+        dut._log.info("  TX SFD %+.2f ticks, ACK SFD %+.2f ticks, correction %d us", tx_error, ack_error,
+                      correction)
+        worst["tx"] = max(worst["tx"], abs(tx_error))
+        worst["ack"] = max(worst["ack"], abs(ack_error))
+        worst["correction"] = max(worst["correction"], abs(correction) * tmpl.us_ticks)
+
+        # sender's outcome and receiver's delivery
+        status = await desc_status(sender, d)
+        expect_status(status, DONE, OK, 0, correction, f"node {tx} descriptor {d}")
+        meta, data = await receiver.read_rx(d)
+        assert data == body, f"node {rx} buffer {d} holds another frame"
+        assert (meta["ack"], meta["nack"], meta["asn"]) == (1, 0, asn), f"node {rx} buffer {d}: {meta}"
+    dut._log.info("worst TX SFD %.2f ticks, ACK SFD %.2f ticks, correction %d ticks", worst["tx"], worst["ack"],
+                  worst["correction"])
+    assert worst["tx"] <= ONE_US and worst["ack"] <= ONE_US and worst["correction"] <= ONE_US
+    for node in net.nodes:
+        assert await node.read("RX_FULL") == 0b111
+        status = await node.irq_status()
+        assert status == irq_mask("STARTED", "TX_DONE", "RX_READY"), f"node {node.index} IRQ_STATUS {status:#x}"
+    net.env.check_clean()
+
+
+# Frames without AR and broadcast on a shared cell
+@cocotb.test(**TIMEOUT)
+async def test_no_ar_and_broadcast(dut):
+    net = await make_net(dut, 22, csma=csma_word(min_be=3, max_be=5))
+    rng = random.Random(22)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 2, [Link(0, tx=True, neighbor=1), Link(1, tx=True, shared=True)])
+    await node1.set_slotframe(0, 2, [Link(0, rx=True), Link(1, rx=True)])
+    unicast = data_body(0x61, ADDR[0], ADDR[1], 33, rng, ar=False)
+    broadcast = data_body(0x62, ADDR[0], 0xFFFF, 48, rng, ar=False)
+    await queue_frame(node0, 0, unicast, 1)
+    await queue_frame(node0, 1, broadcast, NBR_ANY)
+    rx_on_edges = []
+    node0.on_edge.append(lambda node, edge: rx_on_edges.append(edge) if node.radio.rx_on else None)
+    await net.start(0x400)
+    await net.wait_slot(0x402)
+
+    dut._log.info("checking SENT for the unicast frame without AR and the broadcast")
+    sent = net.frames(0)
+    assert [f.psdu[:-2] for f in sent] == [unicast, broadcast], "node 0 sent other frames"
+    assert [net.frame_asn(f) for f in sent] == [0x400, 0x401]
+    assert [f.cca for f in sent] == [False, False]
+    assert not net.frames(1), "node 1 sent a frame, an ACK of a frame without AR"
+    assert not rx_on_edges, f"node 0 listened at edges {rx_on_edges[:4]}"
+    for d in range(2):
+        expect_status(await desc_status(node0, d), DONE, OK, 0, 0, f"descriptor {d}")
+    for index in (1, NBR_ANY):
+        entry = await nbr_status(node0, index)
+        assert (entry["be"], entry["window"]) == (3, 0), f"neighbor {index} after SENT: {entry}"
+    for buffer, body in enumerate([unicast, broadcast]):
+        meta, data = await node1.read_rx(buffer)
+        assert data == body and meta["ack"] == 0 and meta["asn"] == 0x400 + buffer
+    assert await node0.irq_status() == irq_mask("STARTED", "TX_DONE")
+    assert await node1.irq_status() == irq_mask("STARTED", "RX_READY")
+    net.env.check_clean()
+
+
+# ACK lost on every attempt on a dedicated cell
+@cocotb.test(**TIMEOUT)
+async def test_ack_lost_retries(dut):
+    max_retries = 2
+    net = await make_net(dut, 23, csma=csma_word(max_retries=max_retries))
+    rng = random.Random(23)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True, neighbor=0)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    net.env.air.loss[(1, 0)] = 1.0
+    body = data_body(0x31, ADDR[0], ADDR[1], 40, rng)
+    await queue_frame(node0, 0, body, 0)
+    model = TxQueue(csma=Csma(max_retries=max_retries))
+    model.queue(0, len(body), 0)
+    await net.start(0x800)
+
+    # one attempt per slot, each ending in NO_ACK
+    for attempt in range(max_retries + 1):
+        asn = 0x800 + attempt
+        await net.wait_slot(asn)
+        model.lock(0)
+        model.outcome(0, OUT_NO_ACK)
+        expected = model.descriptors[0]
+        status = await desc_status(node0, 0)
+        dut._log.info("attempt %d in ASN %#x: %s", attempt + 1, asn, status)
+        expect_status(status, expected.state, expected.result, expected.retries, 0, f"after attempt {attempt + 1}")
+    data = net.frames(0, DATA)
+    assert [net.frame_asn(f) for f in data] == [0x800 + k for k in range(max_retries + 1)]
+    assert all(f.psdu[:-2] == body for f in data)
+
+    # the receiver acknowledged each attempt and delivered the frame once
+    acks = net.frames(1)
+    assert len(acks) == max_retries + 1, f"{len(acks)} ACKs on air"
+    for frame, ack in zip(data, acks):
+        assert ack.psdu[:3] == bytes([0x42, 0x2A, 0x31]) and ack.psdu[8] >> 7 == 0
+    assert await node1.read("RX_FULL") == 1
+    entry = await nbr_status(node0, 0)
+    assert (entry["be"], entry["window"]) == (1, 0), f"dedicated cell changed the backoff: {entry}"
+    record = await nbr_status(node1, 0)
+    assert record["record_valid"] == 1
+    assert await node0.irq_status() == irq_mask("STARTED", "TX_DONE")
+    assert await node1.irq_status() == irq_mask("STARTED", "RX_READY")
+    net.env.check_clean()
+
+
+async def fill_by_scan(net, node, count, channel=6):
+    """Deliver count broadcast frames in scan mode, before the schedule starts."""
+    await node.write("SCAN_CHANNEL", channel)
+    await node.write("SCAN", 1)
+    await node.cycles(4)
+    sfd = now_fs() + 200 * TICK_FS
+    for index in range(count):
+        body = build_frame(DATA, dsn=0xA0 + index, dst_pan=PAN, dst=0xFFFF, src=0x0999, payload=bytes(20))
+        net.env.air.inject(node.index, with_fcs(body), channel, sfd)
+        sfd += 400 * TICK_FS
+    await wait_rx_full(node, (1 << count) - 1)
+    await node.write("SCAN", 0)
+    await node.clear_irq()
+
+
+# NACK while every RX buffer is used, then delivery once the host frees one
+@cocotb.test(**TIMEOUT)
+async def test_nack_rx_overflow(dut):
+    net = await make_net(dut, 24, csma=csma_word(max_retries=5))
+    rng = random.Random(24)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True, neighbor=0)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    dut._log.info("filling node 1's seven RX buffers in scan mode")
+    await fill_by_scan(net, node1, 7)
+    body = data_body(0x40, ADDR[0], ADDR[1], 50, rng)
+    await queue_frame(node0, 0, body, 0)
+    await net.start(0x900)
+
+    for asn in (0x900, 0x901):
+        await net.wait_slot(asn)
+        status = await desc_status(node0, 0)
+        dut._log.info("ASN %#x with no free buffer: %s", asn, status)
+        expect_status(status, QUEUED, OK, asn - 0x900 + 1, what=f"after the NACK in ASN {asn:#x}")
+    assert await node1.irq_status() & irq_mask("RX_OVERFLOW")
+    entry = await nbr_status(node1, 0)
+    assert entry["record_valid"] == 0, "a NACKed frame wrote the record"
+    dut._log.info("releasing buffer 2")
+    await node1.write_raw(REGISTERS["RX_FULL"].offset, 1 << 2)
+    status = await wait_done(node0, 0)
+    expect_status(status, DONE, OK, 2, what="after the release")
+    acks = net.frames(1)
+    nacks = [ack.psdu[8] >> 7 for ack in acks]
+    assert nacks == [1, 1, 0], f"NACK bits of the ACKs: {nacks}"
+    rx_sfds = []
+    for frame in net.frames(0, DATA):
+        reception = next(r for r in node1.rx.received if r.frame is frame)
+        rx_sfds.append((node1.nt_in_cycle(reception.sfd_edge) - RX_LATENCY) & NT_MASK)
+    for ack, frame, rx_sfd, nack in zip(acks, net.frames(0, DATA), rx_sfds, (1, 1, 0)):
+        correction = time_correction(net.tmpl.tx_sfd(net.slot_start(net.frame_asn(frame))), rx_sfd, 1)
+        assert ack.psdu == enhanced_ack(0x40, ADDR[0].to_bytes(2, "little"), correction, nack=bool(nack))
+    assert await node1.read("RX_FULL") == 0x7F
+    meta, data = await node1.read_rx(2)
+    assert data == body and meta["ack"] == 1 and meta["nack"] == 0 and meta["asn"] == 0x902
+    assert (await nbr_status(node1, 0))["record_valid"] == 1
+    net.env.check_clean()
+
+
+def run_shared_model(queue, link, first_asn, slots, kind):
+    """Slot-by-slot plans of a slotframe of size 1 whose one link is link; every attempt gets kind."""
+    history = []
+    for asn in range(first_asn, first_asn + slots):
+        plan, _ = prefetch([(0, link, 4)], queue)
+        descriptor = plan.descriptor if plan.kind == "tx" else None
+        if descriptor is not None:
+            queue.outcome(descriptor, kind, shared=link.shared)
+        snapshot = {n: (queue.neighbors[n].be, queue.neighbors[n].window) for n in queue.neighbors}
+        history.append((asn, descriptor, snapshot, [d.status_word() for d in queue.descriptors]))
+    return history
+
+
+# CCA busy on a shared cell with CCA_EN
+@cocotb.test(**TIMEOUT)
+async def test_cca_busy_shared(dut):
+    csma = Csma(min_be=1, max_be=3, max_retries=3)
+    net = await make_net(dut, 25, nodes=1, csma=csma_word(1, 3, 3))
+    node = net.nodes[0]
+    link = Link(0, tx=True, shared=True)
+    await node.set_slotframe(0, 1, [link])
+    await node.write("CCA_EN", 1)
+    node.radio.busy_next(100)
+    body = data_body(0x51, ADDR[0], ADDR[1], 30, random.Random(25))
+    await queue_frame(node, 0, body, 2)
+    queue = TxQueue(csma=csma)
+    queue.queue(0, len(body), 2)
+    slots = 14
+    history = run_shared_model(queue, link, 0x100, slots, CCA_BUSY)
+    await net.start(0x100)
+    for asn, descriptor, backoff, words in history:
+        await net.wait_slot(asn)
+        entry = await nbr_status(node, 2)
+        status = await node.read("DESC0_STATUS")
+        dut._log.info("ASN %#x: attempt %s, BE %d window %d, DESC0 %#x", asn, descriptor, entry["be"],
+                      entry["window"], status)
+        assert (entry["be"], entry["window"]) == backoff[2], \
+            f"ASN {asn:#x}: neighbor 2 BE/window {entry['be']}/{entry['window']}, model {backoff[2]}"
+        assert status == words[0], f"ASN {asn:#x}: DESC0_STATUS {status:#x}, model {words[0]:#x}"
+    attempts = [(net.asn_at(node.nt_in_cycle(a.rise_edge)), a.cca, a.busy) for a in node.radio.attempts]
+    expected = [(asn, True, True) for asn, descriptor, _, _ in history if descriptor is not None]
+    assert attempts == expected, f"attempts {attempts}, model {expected}"
+    expect_status(await desc_status(node, 0), DONE, CCA_FAIL, 4, what="final")
+    assert not net.env.air.frames
+    net.env.check_clean()
+
+
+# TSCH CSMA-CA with two neighbors queued on one shared cell
+@cocotb.test(**TIMEOUT)
+async def test_csma_two_neighbors(dut):
+    seed = 26
+    rng = random.Random(seed)
+    csma = Csma(min_be=rng.choice([1, 2]), max_be=rng.choice([3, 4]), max_retries=4)
+    net = await make_net(dut, seed, nodes=1, csma=csma_word(csma.min_be, csma.max_be, csma.max_retries))
+    node = net.nodes[0]
+    link = Link(0, tx=True, shared=True)
+    await node.set_slotframe(0, 1, [link])
+    queue = TxQueue(csma=csma)
+    for n in (0, 1):
+        await node.write(f"NBR{n}", nbr_word(0x100 + n))
+        queue.write_neighbor(n, 0x100 + n, True)
+    bodies = []
+    for d, neighbor in enumerate([0, 1, 0, 1]):
+        body = data_body(0x70 + d, ADDR[0], 0x0100 + neighbor, rng.randrange(12, 90), rng)
+        bodies.append(body)
+        await queue_frame(node, d, body, neighbor)
+        queue.queue(d, len(body), neighbor)
+    slots = 40
+    history = run_shared_model(queue, link, 0x300, slots, OUT_NO_ACK)
+    dut._log.info("model attempts: %s", [(hex(a), d) for a, d, _, _ in history if d is not None])
+    await net.start(0x300)
+    for asn, descriptor, backoff, words in history:
+        await net.wait_slot(asn)
+        entries = [await nbr_status(node, n) for n in (0, 1)]
+        seen = [(e["be"], e["window"]) for e in entries]
+        assert seen == [backoff[0], backoff[1]], f"ASN {asn:#x}: BE/window {seen}, model {[backoff[0], backoff[1]]}"
+        if asn % 8 == 0 or descriptor is None:
+            statuses = [await node.read(f"DESC{d}_STATUS") for d in range(4)]
+            assert statuses == words, f"ASN {asn:#x}: DESC status {[hex(s) for s in statuses]}, model " \
+                                      f"{[hex(w) for w in words]}"
+        dut._log.info("ASN %#x: descriptor %s, neighbors %s", asn, descriptor, seen)
+    sent = [(net.frame_asn(f), bodies.index(f.psdu[:-2])) for f in net.env.air.frames]
+    expected = [(asn, d) for asn, d, _, _ in history if d is not None]
+    assert sent == expected, f"frames on air {sent}, model {expected}"
+    net.env.check_clean()
+
+
+async def send_and_check(net, tx, d, body, neighbor, rx_side, expect_delivered, gets_ack=True, what=""):
+    """Send one frame from node tx with descriptor d, check the outcome against the receiver model."""
+    sender, receiver = net.nodes[tx], net.nodes[1 - tx]
+    before = len(net.frames(tx))
+    acks_before = len(net.frames(1 - tx))
+    await queue_frame(sender, d, body, neighbor)
+    status = await wait_done(sender, d)
+    await sender.cycles(64)
+    result, buffer = rx_side.receive(with_fcs(body), gets_ack=gets_ack)
+    net.log.info("%s: descriptor %d %s, model deliver %s ack %s nack %s", what, d, status, result.deliver,
+                 result.ack, result.nack)
+    assert result.deliver == expect_delivered, f"{what}: the model says deliver {result.deliver}"
+    assert len(net.frames(tx)) == before + 1, f"{what}: {len(net.frames(tx)) - before} frames sent"
+    acks = net.frames(1 - tx)[acks_before:]
+    assert len(acks) == int(result.ack), f"{what}: {len(acks)} ACKs on air"
+    if acks:
+        assert acks[0].psdu[8] >> 7 == int(result.nack)
+    expect_status(status, DONE, OK, 0, what=what)
+    full = await receiver.read("RX_FULL")
+    assert full == rx_side.buffers.full_word, f"{what}: RX_FULL {full:#x}, model {rx_side.buffers.full_word:#x}"
+    if result.deliver:
+        meta, data = await receiver.read_rx(buffer)
+        assert data == body and meta["ack"] == int(result.ack), f"{what}: buffer {buffer} {meta}"
+        await receiver.write_raw(REGISTERS["RX_FULL"].offset, 1 << buffer)
+        rx_side.buffers.release(1 << buffer)
+    await sender.write(f"DESC{d}_STATUS", 1 << 31)
+
+
+# Duplicate rules: sync frames and broadcasts never touch the record, rewrites clear it, DSN wrap
+@cocotb.test(**TIMEOUT)
+async def test_duplicate_rules(dut):
+    net = await make_net(dut, 27, csma=csma_word(sync_be=0))
+    rng = random.Random(27)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True, sync=True)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    rx_side = RxSide(node1, {0: ADDR[0]})
+    await net.start(0x500)
+    await wait_irq_bit(node0, "STARTED")
+
+    # a TSU sync frame carrying the DSN of the next data frame
+    dut._log.info("TSU sync frame with DSN 0x2B, then a data frame with DSN 0x2B")
+    sync_body = build_frame(DATA, dsn=0x2B, dst_pan=PAN, dst=0xFFFF, src=ADDR[0], payload=bytes(range(16)))
+    offer = node0.tsu.offer(air_bytes(with_fcs(sync_body)))
+    await node0.tsu.wait_done()
+    assert offer.abort_edge is None and offer.start_edge is not None, "TSU frame not sent"
+    await node0.cycles(200)
+    rx_side.receive(with_fcs(sync_body), gets_ack=True, tsu=True)
+    assert await node1.read("RX_FULL") == 0, "the TSU sync frame was delivered"
+    assert (await nbr_status(node1, 0))["record_valid"] == 0, "the TSU sync frame wrote the record"
+    body = data_body(0x2B, ADDR[0], ADDR[1], 24, rng)
+    await send_and_check(net, 0, 0, body, 0, rx_side, True, what="data frame after the sync frame")
+
+    # a broadcast carrying the DSN of the next data frame
+    dut._log.info("broadcast with DSN 0x2C, then a data frame with DSN 0x2C")
+    await send_and_check(net, 0, 1, data_body(0x2C, ADDR[0], 0xFFFF, 20, rng, ar=False), NBR_ANY, rx_side, True,
+                         what="broadcast")
+    await send_and_check(net, 0, 2, data_body(0x2C, ADDR[0], ADDR[1], 20, rng), 0, rx_side, True,
+                         what="data frame after the broadcast")
+
+    # same DSN again is a duplicate, until the entry is rewritten
+    dut._log.info("duplicate of DSN 0x2C, then a rewritten entry")
+    await send_and_check(net, 0, 3, data_body(0x2C, ADDR[0], ADDR[1], 21, rng), 0, rx_side, False,
+                         what="duplicate")
+    assert (await nbr_status(node1, 0))["record_valid"] == 1
+    await node1.write("NBR0", nbr_word(ADDR[0]))
+    rx_side.queue.write_neighbor(0, ADDR[0], True)
+    assert (await nbr_status(node1, 0))["record_valid"] == 0, "a neighbor write left RECORD_VALID set"
+    await send_and_check(net, 0, 0, data_body(0x2C, ADDR[0], ADDR[1], 22, rng), 0, rx_side, True,
+                         what="same DSN after the rewrite")
+
+    # DSN wrap from 255 to 0
+    dut._log.info("DSN 254, 255, 0, then 0 again")
+    for d, (dsn, delivered) in enumerate([(254, True), (255, True), (0, True), (0, False)]):
+        await send_and_check(net, 0, d, data_body(dsn, ADDR[0], ADDR[1], 18 + d, rng), 0, rx_side, delivered,
+                             what=f"DSN {dsn}")
+    status = await node1.irq_status()
+    assert status & irq_mask("RX_OVERFLOW", "RX_DROP") == 0, f"node 1 IRQ_STATUS {status:#x}"
+    net.env.check_clean()
+
+
+async def wait_irq_bit(node, name, limit_cycles=100_000, poll=32):
+    for _ in range(limit_cycles // poll):
+        if await node.irq_status() >> IRQ[name] & 1:
+            return
+        await node.cycles(poll)
+    raise AssertionError(f"node {node.index}: {name} not raised")
+
+
+# ACK lost while the last RX buffer holds the frame
+@cocotb.test(**TIMEOUT)
+async def test_duplicate_ack_lost_full(dut):
+    net = await make_net(dut, 28)
+    rng = random.Random(28)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True, neighbor=0)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    dut._log.info("filling six of node 1's seven RX buffers")
+    await fill_by_scan(net, node1, 6)
+    body = data_body(0x2B, ADDR[0], ADDR[1], 60, rng)
+    await queue_frame(node0, 0, body, 0)
+    net.env.air.drop_next(1, 0)
+    await net.start(0x600)
+    status = await wait_done(node0, 0)
+    dut._log.info("descriptor after the lost ACK and the retry: %s", status)
+    expect_status(status, DONE, OK, 1, what="retry acknowledged from the record")
+    acks = net.frames(1)
+    assert len(acks) == 2 and [ack.psdu[8] >> 7 for ack in acks] == [0, 0], "ACKs of the two attempts"
+    assert [net.frame_asn(f) for f in net.frames(0)] == [0x600, 0x601]
+    assert await node1.read("RX_FULL") == 0x7F
+    meta, data = await node1.read_rx(6)
+    assert data == body and meta["ack"] == 1
+    status = await node1.irq_status()
+    assert status & irq_mask("RX_OVERFLOW") == 0, f"node 1 raised RX_OVERFLOW for the duplicate ({status:#x})"
+    net.env.check_clean()
+
+
+# A secured frame with AR gets the unsecured Enhanced ACK
+@cocotb.test(**TIMEOUT)
+async def test_secured_frame_acked(dut):
+    net = await make_net(dut, 29)
+    rng = random.Random(29)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True, neighbor=0)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    body = data_body(0x77, ADDR[0], ADDR[1], 45, rng, security=True)
+    assert body[0] & 0x08
+    await queue_frame(node0, 0, body, 0)
+    await net.start(0x700)
+    status = await wait_done(node0, 0)
+    frame = net.frames(0)[0]
+    reception = next(r for r in node1.rx.received if r.frame is frame)
+    rx_sfd = (node1.nt_in_cycle(reception.sfd_edge) - RX_LATENCY) & NT_MASK
+    correction = time_correction(net.tmpl.tx_sfd(net.slot_start(0x700)), rx_sfd, 1)
+    ack = net.frames(1)[0]
+    dut._log.info("ACK of the secured frame: %s", ack.psdu.hex())
+    assert ack.psdu == enhanced_ack(0x77, ADDR[0].to_bytes(2, "little"), correction)
+    expect_status(status, DONE, OK, 0, correction, "secured frame")
+    meta, data = await node1.read_rx(0)
+    assert data == body and meta["ack"] == 1 and meta["nack"] == 0
+    net.env.check_clean()
+
+
+# Planned frames that do not go: stop, time step and sync loss after the prefetch
+@cocotb.test(**TIMEOUT)
+async def test_not_sent_paths(dut):
+    net = await make_net(dut, 30, nodes=1)
+    node = net.nodes[0]
+    rng = random.Random(30)
+    await node.set_slotframe(0, 1, [Link(0, tx=True)])
+    start_asn = 0xA00
+    await net.start(start_asn)
+    await wait_irq_bit(node, "STARTED")
+    for path in ("stop", "step", "sync"):
+        await node.clear_irq()
+        asn = net.asn_at(node.nt_of_fs(now_fs())) + 1
+        await net.wait_slot(asn, 2000)
+        bodies = [data_body(0x90 + 2 * len(path) + k, ADDR[0], ADDR[1], 30 + k, rng, ar=False) for k in range(2)]
+        for d, body in enumerate(bodies):
+            await queue_frame(node, d, body, 0)
+        sent_before = len(net.frames(0))
+        p_cycle = net.prefetch_cycle(node, asn)
+        await node.wait_edge(p_cycle + 20)
+        status = await desc_status(node, 0)
+        expect_status(status, LOCKED, what=f"{path}: descriptor 0 after the prefetch")
+        dut._log.info("%s: descriptor 0 locked by the prefetch of ASN %#x", path, asn + 1)
+
+        # take the schedule off the plan
+        if path == "stop":
+            await node.write("RUN", 0)
+        elif path == "step":
+            node.step(5000)
+        else:
+            node.set_sync(0)
+        await node.cycles(16)
+        await net.wait_slot(asn + 1, 2500)
+        statuses = [await desc_status(node, d) for d in range(2)]
+        dut._log.info("%s: descriptors after the cut plan: %s", path, statuses)
+        for d in range(2):
+            expect_status(statuses[d], QUEUED, what=f"{path}: descriptor {d} after NOT_SENT")
+        assert len(net.frames(0)) == sent_before, f"{path}: a frame went on air"
+        irq = await node.irq_status()
+        if path == "stop":
+            expected_irq = 0
+        elif path == "step":
+            expected_irq = irq_mask("TIME_LOST")
+        else:
+            expected_irq = irq_mask("SYNC_LOST")
+        assert irq & ~irq_mask("SLOT_CUT") == expected_irq, f"{path}: IRQ_STATUS {irq:#x}"
+
+        # resume and send both in queue order
+        if path == "sync":
+            node.set_sync(1)
+            first = asn + 2
+        else:
+            await node.cycles(200)
+            assert await node.read("STATUS") & 3 == 0, f"{path}: schedule still running"
+            assert await node.read("RUN") == 0 or path == "stop"
+            node.values["CTRL"] &= ~1
+            first = asn + 0x40
+            await net.start(first)
+        for d in range(2):
+            status = await wait_done(node, d)
+            expect_status(status, DONE, OK, 0, 0, f"{path}: descriptor {d} after resuming")
+        sent = net.frames(0)[sent_before:]
+        assert [f.psdu[:-2] for f in sent] == bodies, f"{path}: frames left out of queue order"
+        assert [net.frame_asn(f) for f in sent] == [first, first + 1], \
+            f"{path}: sent in {[hex(net.frame_asn(f)) for f in sent]}, expected {first:#x} and {first + 1:#x}"
+        for d in range(2):
+            await node.write(f"DESC{d}_STATUS", 1 << 31)
+    net.env.check_clean()
+
+
+# A frame held on air past its slot end: its ACK window is cut, the next plan is not sent
+@cocotb.test(**TIMEOUT)
+async def test_slot_cut_not_sent(dut):
+    net = await make_net(dut, 31)
+    rng = random.Random(31)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    bodies = [data_body(0xC0 + d, ADDR[0], ADDR[1], 40 - 5 * d, rng) for d in range(2)]
+    for d, body in enumerate(bodies):
+        await queue_frame(node0, d, body, d)
+    start_asn = 0xB00
+    await net.start(start_asn)
+
+    # stall the radio from the middle of the first frame until after the slot end
+    stall_from = (net.slot_start(start_asn) + net.tmpl.tx_offset + 150 - node0.offset) * TICK_FS
+    stall_to = (net.slot_start(start_asn + 1) + 300 - node0.offset) * TICK_FS
+    node0.radio.stall = lambda edge: stall_from <= node0.edge_time(edge) < stall_to
+    await net.wait_slot(start_asn + 1)
+    statuses = [await desc_status(node0, d) for d in range(2)]
+    dut._log.info("after the held frame and the slot it overran: %s", statuses)
+    expect_status(statuses[0], QUEUED, OK, 1, what="frame whose ACK window was cut")
+    expect_status(statuses[1], QUEUED, OK, 0, what="plan of the overrun slot")
+    assert await node0.irq_status() & irq_mask("SLOT_CUT"), "SLOT_CUT not raised"
+    for d in range(2):
+        status = await wait_done(node0, d)
+        expect_status(status, DONE, OK, 1 - d, what=f"descriptor {d} after the cut")
+    sent = net.frames(0)
+    assert [(net.frame_asn(f), f.psdu[:-2]) for f in sent] == \
+        [(start_asn, bodies[0]), (start_asn + 2, bodies[0]), (start_asn + 3, bodies[1])]
+    held_end = node0.nt_in_cycle(node0.radio.attempts[0].end_edge)
+    assert reached(held_end, net.slot_start(start_asn + 1)), "the held frame ended before the slot end"
+
+    # receiver: the held frame is delivered with its ACK decided, its retry is a duplicate
+    acks = net.frames(1)
+    assert [net.frame_asn(a) for a in acks] == [start_asn + 2, start_asn + 3], "ACKs on air"
+    assert await node1.read("RX_FULL") == 0b11
+    for buffer, body in enumerate(bodies):
+        meta, data = await node1.read_rx(buffer)
+        assert data == body and meta["ack"] == 1, f"buffer {buffer}: {meta}"
+    net.env.check_clean()
+
+
+async def at_cycle(node, cycle, name, value):
+    """Write a register so that its command reaches the unit in the cycle that ends at edge cycle."""
+    assert node.last_edge() < cycle - 3, f"cycle {cycle} already too close"
+    await node.wait_edge(cycle - 3)
+    _, error, waits = await node.access(REGISTERS[name].offset, True, value, now=True)
+    assert not error and waits == 0 and node.access_edge == cycle - 1, \
+        f"{name} write reached the unit after edge {node.access_edge + 1}, not in cycle {cycle}"
+
+
+# QUEUE and FREE commands in the cycles around the prefetch
+@cocotb.test(**TIMEOUT)
+async def test_prefetch_host_commands(dut):
+    net = await make_net(dut, 32, nodes=1)
+    node = net.nodes[0]
+    rng = random.Random(32)
+    await node.set_slotframe(0, 1, [Link(0, tx=True)])
+    await net.start(0xC00)
+    await wait_irq_bit(node, "STARTED")
+    dsn = [0x10]
+
+    def body(length):
+        dsn[0] += 1
+        return data_body(dsn[0], ADDR[0], ADDR[1], length, rng, ar=False)
+
+    async def next_slot():
+        asn = net.asn_at(node.nt_of_fs(now_fs())) + 1
+        await net.wait_slot(asn, 1000)
+        await node.clear_irq()
+        return asn, net.prefetch_cycle(node, asn), len(net.frames(0))
+
+    async def check_sent(expected, first):
+        """expected: bodies sent in the slots from first on, None for a slot without a frame."""
+        await net.wait_slot(first + len(expected) - 1)
+        sent = {net.frame_asn(f): f.psdu[:-2] for f in net.env.air.frames if net.frame_asn(f) >= first}
+        for offset, frame in enumerate(expected):
+            assert sent.get(first + offset) == frame, f"ASN {first + offset:#x}: sent {sent.get(first + offset)}," \
+                                                      f" expected {frame}"
+
+    # QUEUE reaching in P - 1 is planned, QUEUE reaching in P waits for the next prefetch
+    for delta in (-1, 0):
+        asn, p_cycle, _ = await next_slot()
+        frame = body(20)
+        await node.write_frame(0, frame)
+        await at_cycle(node, p_cycle + delta, "DESC0_QUEUE", queue_word(len(frame), 0))
+        state = (await desc_status(node, 0))["state"]
+        dut._log.info("QUEUE in P%+d: state %s after P", delta, STATE_NAMES[state])
+        assert state == (LOCKED if delta < 0 else QUEUED), f"QUEUE in P{delta:+d}: {STATE_NAMES[state]} after P"
+        await check_sent([frame, None] if delta < 0 else [None, frame], asn + 1)
+        await node.write("DESC0_STATUS", 1 << 31)
+
+    # FREE of the planned descriptor in P - 1 frees it, in P is refused
+    for delta in (-1, 0):
+        asn, p_cycle, _ = await next_slot()
+        frame = body(24)
+        await queue_frame(node, 1, frame, 3)
+        await at_cycle(node, p_cycle + delta, "DESC1_STATUS", 1 << 31)
+        status = await desc_status(node, 1)
+        irq = await node.irq_status()
+        dut._log.info("FREE in P%+d: %s, IRQ_STATUS %#x", delta, status, irq)
+        if delta < 0:
+            assert status["state"] == FREE and irq & irq_mask("DESC_REFUSED") == 0
+            await check_sent([None, None], asn + 1)
+        else:
+            assert status["state"] == LOCKED and irq & irq_mask("DESC_REFUSED"), "FREE in P was not refused"
+            await check_sent([frame], asn + 1)
+            expect_status(await desc_status(node, 1), DONE, OK, 0, what="descriptor whose FREE was refused")
+            await node.write("DESC1_STATUS", 1 << 31)
+
+    # FREE of another descriptor in P applies and leaves the plan
+    asn, p_cycle, _ = await next_slot()
+    planned, other = body(26), body(27)
+    await queue_frame(node, 2, planned, 5)
+    await queue_frame(node, 3, other, 5)
+    await at_cycle(node, p_cycle, "DESC3_STATUS", 1 << 31)
+    assert (await desc_status(node, 3))["state"] == FREE
+    assert (await desc_status(node, 2))["state"] == LOCKED
+    assert await node.irq_status() & irq_mask("DESC_REFUSED") == 0
+    await check_sent([planned, None], asn + 1)
+    expect_status(await desc_status(node, 2), DONE, OK, 0, what="planned descriptor")
+    net.env.check_clean()
+
+
+# Neighbor writes just before and in the prefetch on a shared cell
+@cocotb.test(**TIMEOUT)
+async def test_prefetch_neighbor_write(dut):
+    csma = Csma(min_be=4, max_be=7, max_retries=15)
+    net = await make_net(dut, 33, nodes=1, csma=csma_word(4, 7, 15))
+    node = net.nodes[0]
+    rng = random.Random(33)
+    link = Link(0, tx=True, shared=True)
+    await node.set_slotframe(0, 1, [link])
+    await node.write("NBR0", nbr_word(ADDR[1]))
+    queue = TxQueue(csma=csma)
+    queue.write_neighbor(0, ADDR[1], True)
+    frame = data_body(0x44, ADDR[0], ADDR[1], 30, rng)
+    await queue_frame(node, 0, frame, 0)
+    queue.queue(0, len(frame), 0)
+    start_asn = 0xD00
+    modeled = [start_asn - 1]
+
+    def model_until(asn):
+        """Apply the model's prefetches and outcomes up to the plan of slot asn; returns the last entry."""
+        history = run_shared_model(queue, link, modeled[0] + 1, asn - modeled[0], OUT_NO_ACK)
+        modeled[0] = asn
+        return history[-1] if history else None
+
+    await net.start(start_asn)
+
+    # first attempt, no ACK, a nonzero window
+    last = model_until(start_asn)
+    await net.wait_slot(start_asn)
+    entry = await nbr_status(node, 0)
+    dut._log.info("after the first attempt: BE %d window %d", entry["be"], entry["window"])
+    assert (entry["be"], entry["window"]) == last[2][0] and entry["window"] > 2
+    asn = start_asn
+    for delta in (-1, 0):
+        # let the window count down, then write the entry around the prefetch of slot asn
+        asn += 2
+        model_until(asn)
+        await net.wait_slot(asn, 1000)
+        p_cycle = net.prefetch_cycle(node, asn)
+        before = await nbr_status(node, 0)
+        assert (before["be"], before["window"]) == (queue.neighbors[0].be, queue.neighbors[0].window), \
+            f"entry before the write {before}, model {queue.neighbors[0]}"
+        await at_cycle(node, p_cycle + delta, "NBR0", nbr_word(ADDR[1]))
+        after = await nbr_status(node, 0)
+        state = (await desc_status(node, 0))["state"]
+        dut._log.info("neighbor write in P%+d: window %d before, BE %d window %d after, descriptor %s", delta,
+                      before["window"], after["be"], after["window"], STATE_NAMES[state])
+        assert before["window"] > 0
+        assert (after["be"], after["window"]) == (csma.min_be, 0), f"entry after the write in P{delta:+d}: {after}"
+
+        # model: a write in P - 1 comes before P, a write in P overrides the countdown of P
+        if delta < 0:
+            queue.write_neighbor(0, ADDR[1], True)
+            last = model_until(asn + 1)
+            assert state == LOCKED, "the prefetch after the write did not plan the frame"
+        else:
+            model_until(asn + 1)
+            queue.write_neighbor(0, ADDR[1], True)
+            last = model_until(asn + 2)
+            asn += 1
+            assert state == QUEUED, "the prefetch planned the frame on its old window"
+        await net.wait_slot(asn + 1)
+        attempts = [net.frame_asn(f) for f in net.frames(0)]
+        assert attempts[-1] == asn + 1 and (delta < 0 or asn not in attempts), \
+            f"write in P{delta:+d}: attempts in {[hex(a) for a in attempts]}"
+        entry = await nbr_status(node, 0)
+        assert (entry["be"], entry["window"]) == last[2][0], f"entry {entry}, model {last[2][0]}"
+        assert await node.read("DESC0_STATUS") == last[3][0]
+    net.env.check_clean()
+
+
+# A TSU frame offered just before and in the prefetch
+@cocotb.test(**TIMEOUT)
+async def test_prefetch_tsu_offer(dut):
+    net = await make_net(dut, 34, nodes=1, csma=csma_word(sync_be=0))
+    node = net.nodes[0]
+    await node.set_slotframe(0, 1, [Link(0, tx=True, sync=True)])
+    await net.start(0xE00)
+    await wait_irq_bit(node, "STARTED")
+    for delta in (-1, 0):
+        asn = net.asn_at(node.nt_of_fs(now_fs())) + 1
+        await net.wait_slot(asn, 1000)
+        p_cycle = net.prefetch_cycle(node, asn)
+        body = build_frame(DATA, dsn=0x60 + delta, dst_pan=PAN, dst=0xFFFF, src=ADDR[0], payload=bytes(12))
+        holder = {}
+
+        def hook(each, edge, target=p_cycle + delta, data=air_bytes(with_fcs(body))):
+            if edge == target - 1 and "offer" not in holder:
+                holder["offer"] = each.tsu.offer(data)
+
+        node.on_edge.append(hook)
+        await net.wait_slot(asn + 2)
+        node.on_edge.remove(hook)
+        offer = holder["offer"]
+        frames = [f for f in net.frames(0) if f.psdu[:-2] == body]
+        dut._log.info("TSU offer in P%+d (cycle %s, P %d): sent in %s", delta, offer.offer_edge, p_cycle,
+                      [hex(net.frame_asn(f)) for f in frames])
+        assert offer.offer_edge == p_cycle + delta
+        assert offer.abort_edge is None and len(frames) == 1
+        assert net.frame_asn(frames[0]) == asn + (1 if delta < 0 else 2)
+    net.env.check_clean()
+
+
+async def burst_reads(node, words, until_fs):
+    """Read the RAM window back to back until until_fs; returns the waits and the wrong words."""
+    h = node.h
+    waits, wrong = [], []
+    async with node.lock:
+        await RisingEdge(node.clk)
+        index = 0
+        while now_fs() < until_fs:
+            word = index % len(words)
+            h["psel"].value = 1
+            h["penable"].value = 0
+            h["pwrite"].value = 0
+            h["paddr"].value = RAM_BASE + 4 * word
+            await RisingEdge(node.clk)
+            h["penable"].value = 1
+            wait = 0
+            while True:
+                await FallingEdge(node.clk)
+                await ReadOnly()
+                if int(h["pready"].value):
+                    value = int(h["prdata"].value)
+                    break
+                wait += 1
+                assert wait < 64, "pready low for 64 cycles"
+                await RisingEdge(node.clk)
+            await RisingEdge(node.clk)
+            waits.append(wait)
+            if value != words[word]:
+                wrong.append((word, value))
+            index += 1
+        h["psel"].value = 0
+        h["penable"].value = 0
+    return waits, wrong
+
+
+# Back-to-back maximum-size frames while the host reads the RAM window every cycle
+@cocotb.test(**TIMEOUT)
+async def test_rx_back_to_back_host_wait(dut):
+    net = await make_net(dut, 35, nodes=1, ppm=[0])
+    node = net.nodes[0]
+    rng = random.Random(35)
+    words = [rng.getrandbits(32) for _ in range(128)]
+    dut._log.info("writing the TX buffers with known words")
+    for index, word in enumerate(words):
+        await node.ram_write(index, word)
+    await node.write("SCAN_CHANNEL", 5)
+    await node.write("SCAN", 1)
+    await node.cycles(4)
+    bodies = []
+    sfd = now_fs() + 300 * TICK_FS
+    for index in range(7):
+        header = build_frame(DATA, dsn=index, dst_pan=PAN, dst=ADDR[0], src=0x0555)
+        body = header + bytes(rng.getrandbits(8) for _ in range(125 - len(header)))
+        bodies.append(body)
+        net.env.air.inject(0, with_fcs(body), 5, sfd, byte_periods=1)
+        sfd += (128 + 3) * TICK_FS
+    dut._log.info("seven 127-byte frames at one byte per cycle, host reading every cycle")
+    waits, wrong = await burst_reads(node, words, sfd + (RX_LATENCY + 40) * TICK_FS)
+    dut._log.info("host read waits: %d accesses, min %d, max %d", len(waits), min(waits), max(waits))
+    assert not wrong, f"wrong RAM reads under RX traffic: {wrong[:4]}"
+    await wait_rx_full(node, 0x7F, 2000)
+    for buffer, body in enumerate(bodies):
+        meta, data = await node.read_rx(buffer)
+        assert data == body, f"buffer {buffer} differs"
+        assert meta["length"] == 125 and meta["scan"] == 1 and meta["channel"] == 5
+    irq = await node.irq_status()
+    assert irq == irq_mask("RX_READY"), f"IRQ_STATUS {irq:#x}"
+    net.env.check_clean()
+    assert 1 <= min(waits) and max(waits) <= 4, f"RAM window read waits {min(waits)} to {max(waits)}, not 1 to 4"
+
+
+# Radio backpressure in bursts on maximum-size TX frames
+@cocotb.test(**TIMEOUT)
+async def test_tx_backpressure(dut):
+    net = await make_net(dut, 36)
+    rng = random.Random(36)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True, neighbor=0)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    bodies = [data_body(0xD0 + d, ADDR[0], ADDR[1], 125, rng) for d in range(4)]
+    for d, body in enumerate(bodies):
+        await queue_frame(node0, d, body, 0)
+    burst = {"left": 0, "stalled": 0}
+
+    def stall(edge):
+        if burst["left"] == 0 and rng.random() < 0.1:
+            burst["left"] = rng.randrange(1, 16)
+        if burst["left"]:
+            burst["left"] -= 1
+            burst["stalled"] += 1
+            return True
+        return False
+
+    node0.radio.stall = stall
+    await net.start(0xF00)
+    for d in range(4):
+        status = await wait_done(node0, d)
+        expect_status(status, DONE, OK, 0, what=f"descriptor {d} under backpressure")
+    dut._log.info("ready held low for %d cycles over four frames", burst["stalled"])
+    assert burst["stalled"] > 50
+    sent = net.frames(0)
+    assert [bytes(f.data) for f in sent] == [host_air_bytes(b, len(b)) for b in bodies]
+    assert [net.frame_asn(f) for f in sent] == [0xF00 + d for d in range(4)]
+    for buffer, body in enumerate(bodies):
+        meta, data = await node1.read_rx(buffer)
+        assert data == body and meta["ack"] == 1
+    net.env.check_clean()
+
+
+# FCS failure at the receiver: dropped, no ACK, and the retry is delivered
+@cocotb.test(**TIMEOUT)
+async def test_fcs_failure(dut):
+    net = await make_net(dut, 37)
+    rng = random.Random(37)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True, neighbor=0)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    body = data_body(0xE1, ADDR[0], ADDR[1], 50, rng)
+    await queue_frame(node0, 0, body, 0)
+    net.env.air.corrupt_next(0, 1, 12, 3)
+    await net.start(0x1100)
+    await net.wait_slot(0x1100)
+    expect_status(await desc_status(node0, 0), QUEUED, OK, 1, what="after the corrupted attempt")
+    assert not net.frames(1), "an ACK followed a frame with an FCS failure"
+    irq = await node1.irq_status()
+    assert irq & irq_mask("RX_DROP") and not irq & irq_mask("RX_READY"), f"node 1 IRQ_STATUS {irq:#x}"
+    assert await node1.read("RX_FULL") == 0
+    status = await wait_done(node0, 0)
+    expect_status(status, DONE, OK, 1, what="after the retry")
+    assert [net.frame_asn(a) for a in net.frames(1)] == [0x1101]
+    assert await node1.read("RX_FULL") == 1
+    meta, data = await node1.read_rx(0)
+    assert data == body and meta["ack"] == 1 and meta["asn"] == 0x1101
+    net.env.check_clean()
