@@ -582,3 +582,110 @@ Synthesis gives 1,930 cells, of which 397 are flops and 20 clock gates,
 with 4.2 ns of setup slack at the slow corner. The metadata register (106
 flops), the source address (64) and the SFD time (48) are the largest
 groups, followed by the byte lanes (32), the CRC and the frame control.
+
+cty_tsch_txq
+------------
+
+cty_tsch_txq holds the four TX descriptors, the eight neighbor entries, the
+backoff state of broadcast frames, the backoff LFSR and the TSU frame that
+waits for a SYNC cell. All of it is in flops, and the unit never reads the
+packet RAM. It offers the scheduler, per queue, whether the queue's head
+can be sent and whether its backoff window is 0, chooses the frame of the
+cell that the scheduler picks in the prefetch cycle P, and applies the
+outcomes that the sequencer reports.
+
+Queues
+~~~~~~
+
+There is a queue for each neighbor index 0 to 7 and one for broadcast
+frames (index 15), nine in all, but no FIFO. A 6-bit age register records,
+for each pair of descriptors, which one was queued first, and an accepted
+QUEUE makes its descriptor the youngest. The head of a queue is its
+QUEUED or LOCKED descriptor that no other one of the same neighbor index
+predates. A queue is offered when its head is QUEUED, so a LOCKED head hides
+the rest of its queue until its outcome, and a retry keeps its place
+because a LOCKED descriptor never leaves the order. With four descriptors
+this takes six flops and a few comparators, where nine FIFOs would need a
+pointer pair each.
+
+In P the eligible heads are those that the cell serves (its own neighbor,
+or every queue for a cell to 15), and on a shared cell only those whose
+window is 0. The oldest eligible head is locked at the end of P. A TSU frame
+whose window is 0 takes a SYNC TX cell instead, and then no descriptor is
+locked.
+
+Backoff and LFSR
+~~~~~~~~~~~~~~~~
+
+Each queue keeps BE (three bits, since values above 7 act as 7) and its
+window (seven bits) in one gated group. The group loads, in this order of
+priority, the reset values on a neighbor write, MIN_BE and 0 after SENT or
+ACK_OK, the raised BE and a fresh draw after a failure on a shared cell, and
+the window minus one in the countdown of P. The countdown needs one
+decrementer per queue, because a shared cell to 15 counts down every queue
+at once.
+
+The LFSR can take two steps in one cycle: the first for an outcome draw and
+the second for a TSU offer. A draw masks the low seven bits of the new state
+with 2\ :sup:`e` − 1.
+
+TSU frame
+~~~~~~~~~
+
+A rising ``tsu_tsch_tx_valid`` is an offer. It always draws the window from
+the LFSR. While the schedule runs, the frame then waits with its window and
+a hold count. Otherwise it is refused at once. A waiting frame with window 0
+is granted in a P whose cell is a SYNC TX cell. Every other prefetch
+increments its hold count, and a SYNC TX cell also decrements its window.
+The frame is refused when the hold count reaches SYNC_HOLD_MAX or when the
+schedule stops. Once granted, the frame belongs to the sequencer, which
+refuses it if its slot does not send it. A frame whose valid falls while it
+waits is dropped without a refusal.
+
+Duplicate test
+~~~~~~~~~~~~~~
+
+The answer is combinational: eight 16-bit key comparators over the valid
+entries, the lowest matching index, and the DSN comparison of that entry.
+It uses the entries as they are at the start of the cycle, so a neighbor
+write or a record write in the same cycle is not seen.
+
+Latencies
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - event in cycle c
+     - result
+   * - prefetch (c = P)
+     - descriptor LOCKED, countdown and TSU window and hold updated at the
+       end of P, ``txq_seq_plan_valid`` and the plan in P + 1, at every
+       prefetch, with the cell's valid bit 0 when there is no candidate
+   * - descriptor command
+     - ``txq_regs_desc_refused`` in c, state changes at the end of c
+   * - neighbor command, record write
+     - entry changes at the end of c
+   * - outcome
+     - ``txq_regs_tx_done`` in c, state and backoff change at the end of c
+   * - TSU offer while the schedule does not run
+     - ``txq_seq_tsu_abort`` in c + 1
+   * - stop strobe while a TSU frame waits
+     - ``txq_seq_tsu_abort`` in c + 1
+   * - hold count reaching SYNC_HOLD_MAX in P
+     - ``txq_seq_tsu_abort`` in P + 1
+   * - duplicate query
+     - answer in c
+
+The offer to the scheduler depends only on flops, so the cell that the
+scheduler derives from it in P does not loop back through the unit.
+
+Area
+~~~~
+
+Synthesis gives 2,848 cells, of which 509 are flops and 36 clock gates,
+with 2.9 ns of setup slack at the slow corner. The neighbor keys (128
+flops), the backoff groups (90), the descriptor fields (72), the DSN
+records (64) and the time corrections (48) are the largest groups. Of the
+logic, the nine window decrementers and their load selection take about
+220 cells, the lock choice about 140 and the outcome draw about 130.

@@ -73,12 +73,6 @@ module cty_tsch_txq
     window_t window;
   } backoff_t;
 
-  typedef enum logic [1:0] {
-    TSU_IDLE,
-    TSU_WAIT,
-    TSU_GRANT
-  } tsu_state_e;
-
   // Pair index of descriptors i < j in the age register
   function automatic int pair(int i, int j);
     return i * (2 * NUM_DESC - i - 1) / 2 + (j - i - 1);
@@ -133,16 +127,12 @@ module cty_tsch_txq
   logic         [      LFSR_W-1:0] lfsr_first;
   logic         [      LFSR_W-1:0] lfsr_tsu;
   logic                            lfsr_en;
-  tsu_state_e                      tsu_state_q;
-  tsu_state_e                      tsu_state_d;
+  logic                            tsu_wait_q;
+  logic                            tsu_wait_d;
   window_t                         tsu_window_q;
   window_t                         tsu_window_d;
   logic         [      HOLD_W-1:0] tsu_hold_q;
   logic         [      HOLD_W-1:0] tsu_hold_d;
-  logic                            tsu_started_q;
-  logic                            tsu_started_d;
-  logic                            tsu_refused_q;
-  logic                            tsu_refused_d;
   logic                            tsu_valid_q;
   logic                            tsu_abort_q;
   logic                            tsu_abort_d;
@@ -189,7 +179,6 @@ module cty_tsch_txq
   // TSU offer
   logic                            tsu_offer;
   logic                            tsu_live;
-  logic                            tsu_drop;
   window_t                         tsu_draw;
 
   exp_t                            min_be;
@@ -227,7 +216,7 @@ module cty_tsch_txq
       if (state_q[d] == DESC_QUEUED) has_queued = has_queued | desc_queue[d];
     end
     for (int q = 0; q < QUEUES; q++) window_zero[q] = backoff_q[q].window == '0;
-    tsu_eligible = (tsu_state_q == TSU_WAIT) && (tsu_window_q == '0);
+    tsu_eligible = tsu_wait_q && (tsu_window_q == '0);
   end
 
   assign txq_sched_offer.ready = ready;
@@ -547,78 +536,50 @@ module cty_tsch_txq
   end
 
   // Hold the TSU frame until a SYNC TX cell grants it
-  // A frame granted for a slot that has not begun is refused at a stop; once
-  // its slot has begun, the sequencer's outcome decides.
+  // The sequencer owns a granted frame, so only a waiting one is refused
+  // here: at a stop, or after SYNC_HOLD_MAX slots without a grant.
   always_comb begin
     tsu_offer = tsu_tsch_tx_valid && !tsu_valid_q;
     tsu_live = slot_all_state.running && !slot_all_events.stopped;
-    tsu_state_d = tsu_state_q;
+    tsu_wait_d = tsu_wait_q;
     tsu_window_d = tsu_window_q;
     tsu_hold_d = tsu_hold_q;
-    tsu_started_d = tsu_started_q;
-    tsu_refused_d = tsu_refused_q;
     tsu_abort_d = 1'b0;
 
-    case (tsu_state_q)
-      TSU_WAIT: begin
-        if (slot_all_events.stopped) begin
+    if (tsu_wait_q) begin
+      if (slot_all_events.stopped) begin
+        tsu_abort_d = 1'b1;
+        tsu_wait_d  = 1'b0;
+      end else if (!tsu_tsch_tx_valid || tsu_grant) begin
+        tsu_wait_d = 1'b0;
+      end else if (prefetch) begin
+        if (tsu_hold_q != HOLD_MAX) tsu_hold_d = tsu_hold_q + 1'b1;
+        if (sync_cell) tsu_window_d = tsu_window_q - 1'b1;
+        if (tsu_hold_d >= regs_txq_cfg.sync_hold_max) begin
           tsu_abort_d = 1'b1;
-          tsu_state_d = TSU_IDLE;
-        end else if (!tsu_tsch_tx_valid) begin
-          tsu_state_d = TSU_IDLE;
-        end else if (tsu_grant) begin
-          tsu_state_d   = TSU_GRANT;
-          tsu_started_d = 1'b0;
-          tsu_refused_d = 1'b0;
-        end else if (prefetch) begin
-          if (tsu_hold_q != HOLD_MAX) tsu_hold_d = tsu_hold_q + 1'b1;
-          if (sync_cell) tsu_window_d = tsu_window_q - 1'b1;
-          if (tsu_hold_d >= regs_txq_cfg.sync_hold_max) begin
-            tsu_abort_d = 1'b1;
-            tsu_state_d = TSU_IDLE;
-          end
+          tsu_wait_d  = 1'b0;
         end
       end
-      TSU_GRANT: begin
-        if (seq_txq_outcome.valid && seq_txq_outcome.tsu) begin
-          tsu_state_d = TSU_IDLE;
-        end else begin
-          if (slot_all_events.slot_start) tsu_started_d = 1'b1;
-          if (slot_all_events.stopped && !tsu_started_q && !tsu_refused_q) begin
-            tsu_abort_d   = 1'b1;
-            tsu_refused_d = 1'b1;
-          end
-        end
-      end
-      default: ;
-    endcase
+    end
 
     // Take a new offer, or refuse it while the schedule does not run
     if (tsu_offer) begin
-      if (tsu_live) begin
-        tsu_state_d  = TSU_WAIT;
-        tsu_window_d = tsu_draw;
-        tsu_hold_d   = '0;
-      end else begin
-        tsu_abort_d = 1'b1;
-        tsu_state_d = TSU_IDLE;
-      end
+      tsu_wait_d   = tsu_live;
+      tsu_abort_d  = !tsu_live;
+      tsu_window_d = tsu_draw;
+      tsu_hold_d   = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tsu_state_q   <= TSU_IDLE;
-      tsu_started_q <= 1'b0;
-      tsu_refused_q <= 1'b0;
-      tsu_valid_q   <= 1'b0;
-      tsu_abort_q   <= 1'b0;
+      tsu_wait_q  <= 1'b0;
+      tsu_valid_q <= 1'b0;
+      tsu_abort_q <= 1'b0;
     end else begin
-      tsu_state_q   <= tsu_state_d;
-      tsu_started_q <= tsu_started_d;
-      tsu_refused_q <= tsu_refused_d;
-      tsu_valid_q   <= tsu_tsch_tx_valid;
-      tsu_abort_q   <= tsu_abort_d;
+      tsu_wait_q  <= tsu_wait_d;
+      tsu_valid_q <= tsu_tsch_tx_valid;
+      tsu_abort_q <= tsu_abort_d;
     end
   end
 
@@ -627,17 +588,11 @@ module cty_tsch_txq
   ) u_tsu_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (tsu_offer || ((tsu_state_q == TSU_WAIT) && prefetch)),
+      .en   (tsu_offer || (tsu_wait_q && prefetch)),
       .d    ({tsu_window_d, tsu_hold_d}),
       .q    ({tsu_window_q, tsu_hold_q})
   );
 
-  // Refuse a TSU frame whose slot did not send it
-  // The sequencer itself refuses a frame it withdraws after valid rose, and
-  // the TSU has lowered its valid by the outcome, so no second refusal goes out.
-  assign tsu_drop = seq_txq_outcome.valid && seq_txq_outcome.tsu &&
-      (seq_txq_outcome.kind == OUTCOME_NOT_SENT) && (tsu_state_q == TSU_GRANT) &&
-      !tsu_refused_q && tsu_tsch_tx_valid;
-  assign txq_seq_tsu_abort = tsu_abort_q || tsu_drop;
+  assign txq_seq_tsu_abort = tsu_abort_q;
 
 endmodule

@@ -35,7 +35,6 @@ module cty_tsch_txq_chk
     input logic         [  LFSR_W-1:0] lfsr,
     input logic         [   NUM_NBR:0] backoff_en,
     input logic                        tsu_waiting,
-    input logic                        tsu_granted,
     input logic         [WINDOW_W-1:0] tsu_window,
     input logic         [  HOLD_W-1:0] tsu_hold
 );
@@ -219,7 +218,7 @@ module cty_tsch_txq_chk
   // Grant the TSU frame only from a waiting frame with window 0
   a_tsu_grant :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      txq_seq_plan_valid && txq_seq_plan.tsu |-> grant_ok_q && tsu_granted);
+      txq_seq_plan_valid && txq_seq_plan.tsu |-> grant_ok_q);
 
   a_tsu_offer :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -407,8 +406,7 @@ bind cty_tsch_txq cty_tsch_txq_chk u_cty_tsch_txq_chk (
     .free_accept          (free_accept),
     .lfsr                 (lfsr_q),
     .backoff_en           (backoff_en),
-    .tsu_waiting          (tsu_state_q == TSU_WAIT),
-    .tsu_granted          (tsu_state_q == TSU_GRANT),
+    .tsu_waiting          (tsu_wait_q),
     .tsu_window           (tsu_window_q),
     .tsu_hold             (tsu_hold_q)
 );

@@ -157,8 +157,6 @@ class TxqModel:
         self.tsu_state = "idle"
         self.tsu_window = 0
         self.tsu_hold = 0
-        self.tsu_started = False
-        self.tsu_refused = False
         self.tsu_prev = False
         self.tsu_abort_q = False
         self.plan_valid = False
@@ -323,12 +321,12 @@ class TxqModel:
             if inp.stopped:
                 abort_next = True
                 self.tsu_state = "idle"
+                self.count("tsu_stop_refused")
             elif not inp.tsu_valid:
                 self.tsu_state = "idle"
             elif grant:
-                self.tsu_state = "grant"
-                self.tsu_started = False
-                self.tsu_refused = False
+                # The sequencer owns the frame from here on
+                self.tsu_state = "idle"
                 self.count("tsu_grant")
             elif inp.prefetch:
                 self.tsu_hold = min(self.tsu_hold + 1, 255)
@@ -338,20 +336,6 @@ class TxqModel:
                     abort_next = True
                     self.tsu_state = "idle"
                     self.count("tsu_hold_refused")
-        elif self.tsu_state == "grant":
-            o = inp.outcome
-            if o is not None and o.tsu:
-                if o.kind == NOT_SENT and not self.tsu_refused and inp.tsu_valid:
-                    exp.tsu_abort = 1
-                    self.count("tsu_not_sent_refused")
-                self.tsu_state = "idle"
-            else:
-                if inp.stopped and not self.tsu_started and not self.tsu_refused:
-                    abort_next = True
-                    self.tsu_refused = True
-                    self.count("tsu_stop_refused")
-                if inp.slot_start:
-                    self.tsu_started = True
         if offer:
             if drew:
                 self.count("offer_meets_draw")
@@ -365,7 +349,7 @@ class TxqModel:
                 abort_next = True
                 self.tsu_state = "idle"
                 self.count("tsu_offer_refused")
-        exp.tsu_abort |= int(self.tsu_abort_q)
+        exp.tsu_abort = int(self.tsu_abort_q)
         self.tsu_abort_q = abort_next
         self.tsu_prev = inp.tsu_valid
 
@@ -1157,10 +1141,12 @@ async def test_tsu_frames(dut):
     plan = await bench.prefetch(sync)
     assert plan.tsu
 
-    dut._log.info("NOT_SENT of a granted frame refuses it in the outcome cycle")
+    dut._log.info("a granted frame belongs to the sequencer, which refuses it if it is not sent")
     await bench.cycle(slot_start=True)
     got = await bench.cycle(outcome=Outcome(tsu=True, kind=NOT_SENT))
-    assert got.tsu_abort
+    assert not got.tsu_abort
+    got = await bench.cycle()
+    assert not got.tsu_abort and not got.tsu_eligible
     bench.tsu_valid = False
     await bench.cycle()
 
@@ -1174,7 +1160,7 @@ async def test_tsu_frames(dut):
     bench.tsu_valid = False
     await bench.cycle()
 
-    dut._log.info("a stop before the granted slot began refuses it once")
+    dut._log.info("a stop after the grant leaves the refusal to the sequencer")
     bench.running = True
     bench.tsu_valid = True
     await bench.cycle()
@@ -1183,11 +1169,10 @@ async def test_tsu_frames(dut):
     await bench.cycle(stopped=True)
     bench.running = False
     got = await bench.cycle()
-    assert got.tsu_abort
-    got = await bench.cycle(outcome=Outcome(tsu=True, kind=NOT_SENT))
-    assert not got.tsu_abort, "one refusal per frame"
+    assert not got.tsu_abort
     bench.tsu_valid = False
     await bench.idle(3)
+
 
 class Driver:
     """Random host, scheduler, sequencer, TSU and RX traffic around the unit."""
@@ -1242,9 +1227,7 @@ class Driver:
         # Slot clock: run, stop and restart; a prefetch every 16 cycles
         self.slot_phase = (self.slot_phase + 1) % 16
         live = bench.running or bench.pending
-        model = bench.model
-        granted = model.tsu_state == "grant" and not model.tsu_started
-        stop = live and rng.random() < (0.1 if granted else 0.01)
+        stop = live and rng.random() < 0.01
         if stop:
             kwargs["stopped"] = True
             kwargs["time_lost"] = rng.random() < 0.5
@@ -1266,7 +1249,8 @@ class Driver:
                 kind = rng.choice((NOT_SENT, SENT, ACK_OK, NO_ACK, NO_ACK, CCA_BUSY))
             kwargs["outcome"] = Outcome(desc=desc, kind=kind, shared=shared,
                                         corr=rng.randrange(-2048, 2048), tsu=tsu)
-            if tsu and kind != NOT_SENT:
+            # The sequencer ends or refuses a granted TSU frame
+            if tsu:
                 bench.tsu_valid = False
                 self.tsu_quiet = rng.randrange(1, 30)
 
@@ -1278,6 +1262,7 @@ class Driver:
                 bench.tsu_valid = True
 
         got = await bench.cycle(**kwargs)
+        model = bench.model
         if kwargs.get("prefetch") and model.plan.frame:
             cell = kwargs["cell"]
             self.owed.append((bench.now + rng.randrange(1, 40), model.plan.tsu,
@@ -1328,8 +1313,8 @@ async def test_random_traffic(dut):
     events = await random_run(dut, seed=11, cycles=30000)
     dut._log.info(f"events {sorted(events.items())}")
     for name in ("lock", "refused", "countdown", "outcome_draw", "retry_limit", "tsu_grant",
-                 "tsu_offer_refused", "tsu_hold_refused", "tsu_not_sent_refused",
-                 "tsu_stop_refused", *(f"outcome{k}" for k in range(5))):
+                 "tsu_offer_refused", "tsu_hold_refused", "tsu_stop_refused",
+                 *(f"outcome{k}" for k in range(5))):
         assert events.get(name, 0) > 0, f"random traffic never reached {name}"
 
 
