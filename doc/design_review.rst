@@ -532,3 +532,275 @@ software change one compare channel without a read-modify-write.
        register header defines the SELECT bits.
      - test_collisions: test_cmp_ctrl_select; dv/model/test_model.py:
        test_header_agrees
+
+
+Review of the TSCH specification
+--------------------------------
+
+The interface specification, the integration guide and the register header
+of Clarity-TSCH were reviewed against the requirements and the architecture
+before its RTL, by working cases through the text. LFSR values below follow
+the specification's LFSR from its reset value with no other draw in between.
+The budgets that hold were recomputed and need no row: a 127-byte frame
+ends 6,216 us into the slot, its ACK window closes at 7,416 us and the
+longest ACK ends by 7,992 us, and in an RX cell the ACK of the latest
+maximum frame ends at 8,892 us, all before the prefetch at 9,800 us. The
+bounds (1) to (3), the hold time of 2.56 s and both expected join times
+(8.6 s and 32.5 s) agree with their formulas, and the specification's
+targets equal the architecture's budget table. Rows TR19 to TR21 are
+departures from the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - test or run
+   * - TR1
+     - high
+     - A backoff window counts down only when the chosen cell has TX and
+       SHARED. Slotframe 0 (SIZE 2) has an RX link at timeslot 0 and
+       slotframe 1 (SIZE 2) a TX and SHARED link to 15 at timeslot 0, with
+       CCA_EN set. A broadcast descriptor gets CCA_BUSY three times (BE 2,
+       3, 4, draws 0, 0 and 12) and is queued again with window 12. From
+       then on the shared link has no frame, ranks below the RX link, is
+       never the chosen cell, and the window stays 12. The descriptor
+       waits forever, with no timeout.
+     - Count the window of every served neighbor at each prefetch whose
+       slot has a candidate link with TX and SHARED that serves it,
+       whichever cell is chosen, as the standard counts shared links.
+     - to be assigned
+   * - TR2
+     - medium
+     - The same holds for the TSU frame's window, which counts only chosen
+       SYNC TX cells. Slotframe 0 (SIZE 4) has an RX link at timeslot 0 and
+       slotframe 1 (SIZE 4) a TX and SYNC link at timeslot 0. The first
+       three offers after reset draw 0 and are granted. The fourth draws 2
+       and its three retries draw 3, 3 and 1, so w never reaches 0, every
+       attempt is refused after 64 slots and the sequence is dropped. The
+       integration guide defines g on chosen cells, which depend on w, so
+       bound (1) cannot be evaluated from the schedule.
+     - Count w down at each prefetch whose slot has a candidate link with
+       TX and SYNC. Define g as the largest gap between slots that have
+       such a link.
+     - to be assigned
+   * - TR3
+     - high
+     - The LFSR resets to 0xACE1 on every node and steps only on draws.
+       Two sibling relays B and C, both without host failures, hear one
+       sync of their parent and offer within the TSU's 15 us backoff, in
+       one slot. Both draw w = 0 (state 0xE270) and are granted in the
+       same SYNC TX cell on the same channel, and with CCA both find the
+       channel free at the same instant. Their next three draws are also
+       equal (0, 0, 2), so they collide on every sequence. Two nodes that
+       collide on a shared cell likewise draw the same windows and collide
+       again on every retry.
+     - Add a writable LFSR seed (nonzero, loaded on write), and have the
+       integration guide write a node-unique value at bring-up, for
+       example from EXT_ADDR. The model stays deterministic.
+     - to be assigned
+   * - TR4
+     - medium
+     - The duplicate test and the record apply only to frames that get an
+       ACK, and a frame that needs one but gets none is delivered. With
+       B's sync flag low, A's frame with AR and DSN 5 is delivered by B
+       without an ACK and B's record stays 4. A retries DSN 5 after the
+       flag returns, the test sees 4, and B delivers the frame a second
+       time. The same happens to a frame with AR that arrives in B's ACK
+       window or after rx_on fell. The architecture applies the test to
+       every frame that needs an ACK, so this is a departure, and it
+       breaks the architecture's duplicate rejection.
+     - Apply the duplicate test and the record update to every frame that
+       needs an ACK, whether or not one is sent. A duplicate without an
+       ACK is dropped and raises nothing.
+     - to be assigned
+   * - TR5
+     - medium
+     - START_INDEX is 5 bits (20:16, header mask 0x001F0000) but must hold
+       the link count, up to 32. Bank 0 holds 32 links at offsets 0 to 31,
+       SIZE is 100 and the start counter is 50. The index must be 32, the
+       field takes 0, and the check fails on link 0 (offset 0 below 50),
+       so the slotframe cannot start, be enabled or be resized at any
+       counter above 31.
+     - Widen START_INDEX to 6 bits (21:16) in the specification and the
+       header.
+     - to be assigned
+   * - TR6
+     - medium
+     - The join waits for STATUS.SYNC, which a root also sets. By row R1
+       an unsynced root-eligible node elects itself root after
+       ROOT_TIMEOUT. With L = 16 and K = 2 the guide's own expected time
+       to hear two sequences is 16.5 s against R = 5 s, so a scanning node
+       usually becomes root, passes step 2, and starts its schedule on its
+       own time. If its ID is below the mesh root's, the mesh adopts it
+       once its syncs are heard, every node steps, and every schedule stops
+       with TIME_LOST.
+     - In the join procedure, keep the TSU from electing itself root until
+       the schedule has started, and take the beacon only when the TSU is
+       locked as a follower.
+     - to be assigned
+   * - TR7
+     - medium
+     - Outcomes are applied "within 8 cycles" and frames delivered
+       "within 16 cycles", so their order against P and host commands is
+       not determined. After a 127-byte frame a long non-ACK frame has its
+       SFD at 7,400 us minus 4 ticks, and its ACK limit falls 4 ticks
+       before the prefetch instant. NO_ACK may apply before P (the frame is
+       retried in the next slot) or after it (its neighbor offers
+       nothing). A FREE reaching the queue 3 cycles after an ACK_OK event
+       may be accepted or refused. The model cannot predict either.
+     - Give each outcome and the delivery an exact latency in cycles, or
+       state in "Requests that meet" that either order is allowed in that
+       window and the model accepts both.
+     - to be assigned
+   * - TR8
+     - medium
+     - The host wait bound (at most four cycles) follows from no stated
+       rule. Frame X ends at cycle t and frame Y follows at one byte per
+       cycle from t + 2. In t + 1 to t + 16 RX alone may write X's last
+       word, its four metadata words and four words of Y, and the walker
+       may read six links in the same window, which leaves one free cycle
+       in 16. With fixed priority a host read can then wait well over four
+       cycles. With a TX frame taken at one byte per cycle at the same time
+       (a frame cut at the slot end is still delivered), TX can miss its
+       next word, although valid may never fall before the last byte.
+     - State the engine access rule, for example one cycle in four
+       reserved for the host, metadata words written only in cycles with
+       no RX data word due, and the TX word buffer depth that makes TX
+       tolerate the worst RX burst.
+     - to be assigned
+   * - TR9
+     - medium
+     - "The first free buffer" is not defined for a buffer reserved by a
+       frame whose decision is pending. All buffers are empty and NEXT is
+       0. Frame X reserves buffer 0, its last byte comes at t, and Y's PHR
+       comes at t + 2, before X is delivered (up to t + 16). Buffer 0's
+       RX_FULL bit is still clear and NEXT is still 0, so Y can reserve
+       buffer 0 and overwrite X, which is then delivered with Y's bytes.
+     - State that a buffer is free only when its RX_FULL bit is clear and
+       no frame holds its reservation, and that the reservation order
+       starts after the last reserved buffer.
+     - to be assigned
+   * - TR10
+     - low
+     - No host constraint relates TS_MAX_TX to a maximum frame, and the
+       guide claims the default template holds for d up to 30,000 ticks.
+       With d = 30,000 the last byte of a 127-byte frame comes at SFD +
+       357,680 ticks, but the RX limit drops rx_on at SFD + 340,480, so the
+       frame is cut and gets no ACK.
+     - Add US_TICKS × TS_MAX_TX ≥ 128 × BYTE_TICKS + d and US_TICKS ×
+       TS_MAX_ACK ≥ 18 × BYTE_TICKS + d, and lower the default
+       template's d to 12,800 ticks in the guide.
+     - to be assigned
+   * - TR11
+     - low
+     - The expected join time assumes that sync cells rotate over the
+       channels. With SIZE 8, L = 4 and the SYNC link at timeslot 0 and
+       channel offset 0, every sync and beacon of that cell goes on
+       HOP_LIST[0]. A node that scans another channel never hears one, and
+       one that scans HOP_LIST[0] hears every copy.
+     - State that the formula needs SIZE and L coprime, and advise stepping
+       SCAN_CHANNEL after 2 × L × SYNC_PERIOD without a sync.
+     - to be assigned
+   * - TR12
+     - low
+     - The guide says that the index for counter (a + 2) mod SIZE also
+       serves slot a + 3 when no link has that offset, which fails at the
+       wrap. SIZE is 10, the links have offsets 0 and 5, and (a + 2) mod 10
+       is 9, so the index is 2 (the count). If the write lands in slot
+       a + 1, counter 0 needs index 0, link 1 (offset 5) is not below 0,
+       and SCHED_ERROR follows.
+     - Add the condition that (a + 2) mod SIZE is not SIZE − 1.
+     - to be assigned
+   * - TR13
+     - low
+     - An enable or a disable is detected by comparing ENABLE with
+       SF_ACTIVE, and the specification says neither when SF_ACTIVE rises
+       after an enable nor whether SCHED_ERROR clears ENABLE. After
+       SCHED_ERROR, ENABLE reads 1 and SF_ACTIVE 0, so a read-modify-write
+       that sets SWAP restarts the walker with a stale START_INDEX,
+       against "never restarts a walker". If SF_ACTIVE rises only at
+       A + 2, a SWAP read-modify-write in slot A + 1 is a second enable,
+       and its check for counter A + 3 fails when a link has offset A + 2.
+     - State that SCHED_ERROR clears ENABLE, and that SF_ACTIVE follows a
+       written ENABLE from the write.
+     - to be assigned
+   * - TR14
+     - low
+     - The outcome of a CTRL write that meets the block's clear of RUN is
+       not stated. Software reads CTRL (RUN 1) to set CCA_EN, TIME_LOST
+       clears RUN in the cycle of the write's access phase, and the write
+       sets RUN back to 1 although nothing runs. A later RUN = 1 write is
+       then no start command.
+     - State that the block's clear of RUN wins over a write in the same
+       cycle, and that the write sets only the other fields then.
+     - to be assigned
+   * - TR15
+     - low
+     - Cases with no stated outcome, against the requirement for an
+       outcome or a free order: SYNC_HOLD_MAX = 0 (h is 1 at the first
+       check, so "has reached" is never true), whether an offer refused at
+       once (stopped or pending) steps the LFSR, which changes every later
+       draw after a join during which the TSU offered relays, what a write
+       of NBR_ANY does, and writes of SFn_SIZE, ENABLE or HOP_LEN while the
+       start is pending ("not specified").
+     - Use h ≥ SYNC_HOLD_MAX. State that every offer steps the LFSR, that
+       an NBR_ANY write sets BE to MIN_BE and WINDOW to 0, and that a
+       change while pending takes effect with A = START_ASN.
+     - to be assigned
+   * - TR16
+     - low
+     - The ACK decision does not require the filter. With SHORT_ADDR at its
+       reset value 0xFFFE, a data frame with AR to short address 0xFFFE in
+       an RX cell needs an ACK, gets one, and is delivered by step 4,
+       although the filter rejects it. A frame to extended address 0 does
+       the same while EXT_ADDR is at reset.
+     - Require that the frame passes the filter, and let SHORT_ADDR 0xFFFE
+       and 0xFFFF match nothing in the ACK decision.
+     - to be assigned
+   * - TR17
+     - low
+     - ASN_OFFSET 1 or 2 is accepted and replaces the DSN (byte 2) on air,
+       and the specification does not say whether the ACK is matched
+       against the byte in the buffer or the byte sent. With ASN_OFFSET 1
+       and AR set, the receiver echoes ASN byte 1, and a match against the
+       buffer gives NO_ACK on every attempt.
+     - Refuse ASN_OFFSET 1 and 2 with DESC_REFUSED.
+     - to be assigned
+   * - TR18
+     - low
+     - In the header CTY_TSCH_TS_CCA_OFFSET is the address of TS_CCA
+       (0x068), while TS_CCA_OFFSET is at CTY_TSCH_TS_CCA_OFFSET_OFFSET
+       (0x064). Software that writes the CCA offset through the first name
+       writes TS_CCA. Neither register has an effect on the block.
+     - Name the template addresses so that no name is a prefix of another,
+       for example CTY_TSCH_TS_CCA_LEN_OFFSET for TS_CCA.
+     - to be assigned
+   * - TR19
+     - low
+     - Departure: SYNC_HOLD_MAX counts slots, where the architecture counts
+       SYNC TX cells. It keeps every requirement, and it bounds the wait of
+       a TSU frame in a schedule without SYNC TX cells, which the
+       architecture's rule does not.
+     - Record the departure in the architecture.
+     - to be assigned
+   * - TR20
+     - low
+     - Departure: a third link with one offset in a slotframe is a
+       SCHED_ERROR, where the architecture takes every link of the offset.
+       It keeps every requirement, but three links at one timeslot (TX to
+       two neighbors and RX) must be split over both slotframes.
+     - Record the departure in the architecture and in the integration
+       guide.
+     - to be assigned
+   * - TR21
+     - low
+     - Departure: after RUN is cleared the slot in progress runs to its
+       end, so a frame whose valid has not risen is still sent with its
+       ACK window, where the architecture only lets a frame on air finish.
+       It keeps every requirement.
+     - Record the departure in the architecture.
+     - to be assigned
