@@ -895,6 +895,112 @@ re-elected root, the relay drop on an out-of-sync fit, the relay memory and
 its newer-only rule, the timing conditions of the interface specification,
 and to the 8-bit point id.
 
+TSCH models
+~~~~~~~~~~~
+
+The ACK model (``model/tsch_ack.m``) has one sender and one receiver that
+knows it as a neighbor, three payloads, at most eight frames with a 2-bit
+DSN (so the run wraps), two descriptors, two retries and one RX buffer.
+Any frame or ACK can be lost, the receiver's host frees its buffer and
+rewrites the sender's neighbor entry at any time, and the prefetch of a
+slot can come before or after the outcome of the slot before it. A resend
+after NO_ACK is a new frame with the next DSN, and the sender's host keeps
+the DSN rule of the interface specification. The model checks that a frame
+reported OK was delivered, that a frame is delivered a second time only
+after its record was cleared, that frames are delivered in queue order,
+that a delivered frame is never NACKed, that the record names the newest
+delivered frame, deadlock freedom, and that the sender drains. It leaves
+out CCA failures (a lost frame stands for them), NOT_SENT, backoff, other
+neighbors and colliding keys, and reset of the sender.
+
+The pipeline model (``model/tsch_prefetch.m``) follows the TX queue, the
+plan and the sequencer cycle by cycle with two descriptors and two
+neighbors. In every cycle a host command, the prefetch with its cell, a slot
+start, a sequencer event and a schedule change (time step, RUN cleared or
+set, sync flag falling or rising) are free choices. It checks that every
+locked descriptor has exactly one owner (the plan, the held plan, the
+current frame or an owed NOT_SENT) and can always be unlocked, that
+outcomes come only for locked descriptors, that no plan is overwritten,
+that every host command is taken or refused with DESC_REFUSED, and that a
+neighbor has at most its oldest frame locked. It leaves out the broadcast
+queue, TSU frames and SYNC cells, the LFSR (a draw gives the largest
+window), BE above 1, more than one retry, the pending state before the
+first slot, and the walker. A schedule change does not share a cycle with
+a host command or an ACK, because it reaches the queue only through later
+outcomes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - changed constant
+     - states
+     - time
+     - result
+   * - tsch_ack
+     -
+     - 337,322
+     - 4 s
+     - pass
+   * - tsch_prefetch
+     -
+     - 104,560
+     - 106 s
+     - pass
+   * - tsch_ack, by hand
+     - HOST_DSN_LIMIT false
+     - 113,268
+     - under 1 s
+     - frame reported OK was never delivered
+   * - tsch_ack, by hand
+     - DUP_TEST_FIRST false
+     - 197
+     - under 1 s
+     - delivered frame NACKed
+   * - tsch_ack, by hand
+     - LOCK_BLOCKS_NEIGHBOR false
+     - 2,370
+     - under 1 s
+     - delivered frame NACKed
+   * - tsch_ack, by hand
+     - SYNC_TOUCHES_RECORD true
+     - 478
+     - under 1 s
+     - frame reported OK was never delivered
+   * - tsch_prefetch, by hand
+     - NOT_SENT_ON_STOP false
+     - 154
+     - under 1 s
+     - invariant "every locked descriptor has exactly one owner" fails
+   * - tsch_prefetch, by hand
+     - PLAN_AFTER_STOP_TAKEN false
+     - 63
+     - under 1 s
+     - invariant "every locked descriptor has exactly one owner" fails
+   * - tsch_prefetch, by hand
+     - LOCK_WINS_OVER_FREE false
+     - 45
+     - under 1 s
+     - invariant "every locked descriptor has exactly one owner" fails
+   * - tsch_prefetch, by hand
+     - NBR_WRITE_WINS false
+     - 635
+     - under 1 s
+     - neighbor write lost
+
+Each run by hand changes one constant back to a rule that was considered
+and rejected. Without the host's DSN rule, frames NACKed at every attempt
+while the receiver's buffer stays full let the DSN come round to the
+record, and the next frame is acknowledged and dropped. Testing the buffer
+before the record NACKs the retry of a delivered frame whose ACK was lost.
+If a neighbor could offer its next frame while an earlier one is locked,
+a prefetch made before the outcome sends the next frame first, and the
+retry of the earlier one then misses the record. A sync frame that wrote
+the record would make the next data frame a duplicate. In the pipeline, a
+plan held or shown in the cycle of a time step must get NOT_SENT, a FREE
+in the prefetch cycle must lose to the lock, and a neighbor write must win
+over the backoff change of an outcome in the same cycle.
+
 Gate-level tests
 ----------------
 

@@ -24,7 +24,7 @@ check() {
   fi
 }
 
-for model in flood_msgs fit_pipeline tsch_ack; do
+for model in flood_msgs fit_pipeline tsch_ack tsch_prefetch; do
   [ -f "$here/$model.m" ] || { echo "FAIL $model: model file missing"; exit 1; }
   check "$model" "$here/$model.m"
 done
