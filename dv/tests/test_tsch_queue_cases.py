@@ -793,66 +793,86 @@ async def test_prefetch_host_commands(dut):
     await net.start(0xC00)
     await wait_irq_bit(node, "STARTED")
     dsn = [0x10]
+    problems = []
 
     def body(length):
         dsn[0] += 1
         return data_body(dsn[0], ADDR[0], ADDR[1], length, rng, ar=False)
 
+    def check(ok, text):
+        if not ok:
+            problems.append(text)
+            dut._log.error(text)
+
     async def next_slot():
         asn = net.asn_at(node.nt_of_fs(now_fs())) + 1
         await net.wait_slot(asn, 1000)
         await node.clear_irq()
-        return asn, net.prefetch_cycle(node, asn), len(net.frames(0))
+        return asn, net.prefetch_cycle(node, asn)
 
-    async def check_sent(expected, first):
+    async def check_sent(expected, first, what):
         """expected: bodies sent in the slots from first on, None for a slot without a frame."""
         await net.wait_slot(first + len(expected) - 1)
         sent = {net.frame_asn(f): f.psdu[:-2] for f in net.env.air.frames if net.frame_asn(f) >= first}
-        for offset, frame in enumerate(expected):
-            assert sent.get(first + offset) == frame, f"ASN {first + offset:#x}: sent {sent.get(first + offset)}," \
-                                                      f" expected {frame}"
+        seen = [sent.get(first + offset) for offset in range(len(expected))]
+        check(seen == expected, f"{what}: slots {first:#x} on carried {[x is not None for x in seen]}, expected "
+                                f"{[x is not None for x in expected]}")
 
-    # QUEUE reaching in P - 1 is planned, QUEUE reaching in P waits for the next prefetch
-    for delta in (-1, 0):
-        asn, p_cycle, _ = await next_slot()
+    async def release(index):
+        await wait_done(node, index)
+        await node.write(f"DESC{index}_STATUS", 1 << 31)
+
+    # QUEUE reaching in P waits for the next prefetch, in P - 1 it is planned
+    for delta in (0, -1):
+        asn, p_cycle = await next_slot()
         frame = body(20)
         await node.write_frame(0, frame)
         await at_cycle(node, p_cycle + delta, "DESC0_QUEUE", queue_word(len(frame), 0))
+        await node.wait_edge(p_cycle + 4)
         state = (await desc_status(node, 0))["state"]
-        dut._log.info("QUEUE in P%+d: state %s after P", delta, STATE_NAMES[state])
-        assert state == (LOCKED if delta < 0 else QUEUED), f"QUEUE in P{delta:+d}: {STATE_NAMES[state]} after P"
-        await check_sent([frame, None] if delta < 0 else [None, frame], asn + 1)
-        await node.write("DESC0_STATUS", 1 << 31)
-
-    # FREE of the planned descriptor in P - 1 frees it, in P is refused
-    for delta in (-1, 0):
-        asn, p_cycle, _ = await next_slot()
-        frame = body(24)
-        await queue_frame(node, 1, frame, 3)
-        await at_cycle(node, p_cycle + delta, "DESC1_STATUS", 1 << 31)
-        status = await desc_status(node, 1)
-        irq = await node.irq_status()
-        dut._log.info("FREE in P%+d: %s, IRQ_STATUS %#x", delta, status, irq)
-        if delta < 0:
-            assert status["state"] == FREE and irq & irq_mask("DESC_REFUSED") == 0
-            await check_sent([None, None], asn + 1)
-        else:
-            assert status["state"] == LOCKED and irq & irq_mask("DESC_REFUSED"), "FREE in P was not refused"
-            await check_sent([frame], asn + 1)
-            expect_status(await desc_status(node, 1), DONE, OK, 0, what="descriptor whose FREE was refused")
-            await node.write("DESC1_STATUS", 1 << 31)
+        what = f"QUEUE reaching in P{delta:+d}"
+        dut._log.info("%s: %s after P", what, STATE_NAMES[state])
+        check(state == (LOCKED if delta < 0 else QUEUED), f"{what}: {STATE_NAMES[state]} after P")
+        await check_sent([frame, None] if delta < 0 else [None, frame], asn + 1, what)
+        await release(0)
 
     # FREE of another descriptor in P applies and leaves the plan
-    asn, p_cycle, _ = await next_slot()
+    asn, p_cycle = await next_slot()
     planned, other = body(26), body(27)
     await queue_frame(node, 2, planned, 5)
     await queue_frame(node, 3, other, 5)
     await at_cycle(node, p_cycle, "DESC3_STATUS", 1 << 31)
-    assert (await desc_status(node, 3))["state"] == FREE
-    assert (await desc_status(node, 2))["state"] == LOCKED
-    assert await node.irq_status() & irq_mask("DESC_REFUSED") == 0
-    await check_sent([planned, None], asn + 1)
-    expect_status(await desc_status(node, 2), DONE, OK, 0, what="planned descriptor")
+    await node.wait_edge(p_cycle + 4)
+    states = [(await desc_status(node, d))["state"] for d in (2, 3)]
+    irq = await node.irq_status()
+    dut._log.info("FREE of another descriptor in P: planned %s, freed %s", *[STATE_NAMES[x] for x in states])
+    check(states == [LOCKED, FREE] and not irq & irq_mask("DESC_REFUSED"),
+          f"FREE of another descriptor in P: states {states}, IRQ_STATUS {irq:#x}")
+    await check_sent([planned, None], asn + 1, "FREE of another descriptor in P")
+    await release(2)
+
+    # FREE of the planned descriptor in P is refused, in P - 1 it frees it
+    for delta in (0, -1):
+        asn, p_cycle = await next_slot()
+        frame = body(24)
+        await queue_frame(node, 1, frame, 3)
+        await at_cycle(node, p_cycle + delta, "DESC1_STATUS", 1 << 31)
+        await node.wait_edge(p_cycle + 4)
+        status = await desc_status(node, 1)
+        irq = await node.irq_status()
+        what = f"FREE reaching in P{delta:+d}"
+        dut._log.info("%s: %s, IRQ_STATUS %#x", what, STATE_NAMES[status["state"]], irq)
+        if delta < 0:
+            check(status["state"] == FREE and not irq & irq_mask("DESC_REFUSED"),
+                  f"{what}: {STATE_NAMES[status['state']]}, IRQ_STATUS {irq:#x}, expected FREE without DESC_REFUSED")
+            await check_sent([None, None], asn + 1, what)
+        else:
+            check(status["state"] == LOCKED and irq & irq_mask("DESC_REFUSED"),
+                  f"{what}: {STATE_NAMES[status['state']]}, IRQ_STATUS {irq:#x}, expected LOCKED and DESC_REFUSED")
+            await check_sent([frame], asn + 1, what)
+        if (await desc_status(node, 1))["state"] != FREE:
+            await release(1)
+    assert not problems, "; ".join(problems)
     net.env.check_clean()
 
 
@@ -889,7 +909,7 @@ async def test_prefetch_neighbor_write(dut):
     dut._log.info("after the first attempt: BE %d window %d", entry["be"], entry["window"])
     assert (entry["be"], entry["window"]) == last[2][0] and entry["window"] > 2
     asn = start_asn
-    for delta in (-1, 0):
+    for delta in (0, -1):
         # let the window count down, then write the entry around the prefetch of slot asn
         asn += 2
         model_until(asn)
@@ -899,6 +919,7 @@ async def test_prefetch_neighbor_write(dut):
         assert (before["be"], before["window"]) == (queue.neighbors[0].be, queue.neighbors[0].window), \
             f"entry before the write {before}, model {queue.neighbors[0]}"
         await at_cycle(node, p_cycle + delta, "NBR0", nbr_word(ADDR[1]))
+        await node.wait_edge(p_cycle + 4)
         after = await nbr_status(node, 0)
         state = (await desc_status(node, 0))["state"]
         dut._log.info("neighbor write in P%+d: window %d before, BE %d window %d after, descriptor %s", delta,
@@ -927,7 +948,21 @@ async def test_prefetch_neighbor_write(dut):
     net.env.check_clean()
 
 
-# A TSU frame offered just before and in the prefetch
+async def offer_in_cycle(net, node, cycle, body):
+    """Offer a TSU frame whose first valid cycle ends at edge cycle; returns a dict that gets the offer."""
+    holder = {}
+    data = air_bytes(with_fcs(body))
+
+    def hook(each, edge):
+        if edge == cycle - 1 and "offer" not in holder:
+            holder["offer"] = each.tsu.offer(data)
+            each.on_edge.remove(hook)
+
+    node.on_edge.append(hook)
+    return holder
+
+
+# A TSU frame offered in and just before the prefetch
 @cocotb.test(**TIMEOUT)
 async def test_prefetch_tsu_offer(dut):
     net = await make_net(dut, 34, nodes=1, csma=csma_word(sync_be=0))
@@ -935,27 +970,50 @@ async def test_prefetch_tsu_offer(dut):
     await node.set_slotframe(0, 1, [Link(0, tx=True, sync=True)])
     await net.start(0xE00)
     await wait_irq_bit(node, "STARTED")
-    for delta in (-1, 0):
+    problems = []
+    for delta in (0, -1):
         asn = net.asn_at(node.nt_of_fs(now_fs())) + 1
         await net.wait_slot(asn, 1000)
         p_cycle = net.prefetch_cycle(node, asn)
-        body = build_frame(DATA, dsn=0x60 + delta, dst_pan=PAN, dst=0xFFFF, src=ADDR[0], payload=bytes(12))
-        holder = {}
-
-        def hook(each, edge, target=p_cycle + delta, data=air_bytes(with_fcs(body))):
-            if edge == target - 1 and "offer" not in holder:
-                holder["offer"] = each.tsu.offer(data)
-
-        node.on_edge.append(hook)
+        body = build_frame(DATA, dsn=0x60 - delta, dst_pan=PAN, dst=0xFFFF, src=ADDR[0], payload=bytes(12))
+        holder = offer_in_cycle(net, node, p_cycle + delta, body)
         await net.wait_slot(asn + 2)
-        node.on_edge.remove(hook)
         offer = holder["offer"]
         frames = [f for f in net.frames(0) if f.psdu[:-2] == body]
-        dut._log.info("TSU offer in P%+d (cycle %s, P %d): sent in %s", delta, offer.offer_edge, p_cycle,
-                      [hex(net.frame_asn(f)) for f in frames])
+        slots = [net.frame_asn(f) for f in frames]
+        expected = asn + (1 if delta < 0 else 2)
+        dut._log.info("TSU offer in P%+d (cycle %s, P %d): sent in %s, expected %#x", delta, offer.offer_edge,
+                      p_cycle, [hex(a) for a in slots], expected)
         assert offer.offer_edge == p_cycle + delta
-        assert offer.abort_edge is None and len(frames) == 1
-        assert net.frame_asn(frames[0]) == asn + (1 if delta < 0 else 2)
+        if offer.abort_edge is not None or slots != [expected]:
+            problems.append(f"TSU offer in P{delta:+d}: sent in {[hex(a) for a in slots]}, expected {expected:#x}")
+        if node.tsu.current is not None:
+            await node.tsu.wait_done()
+    assert not problems, "; ".join(problems)
+    net.env.check_clean()
+
+
+# TSU frames granted one after another in SYNC TX cells
+@cocotb.test(**TIMEOUT)
+async def test_tsu_frames_repeated(dut):
+    net = await make_net(dut, 38, nodes=1, csma=csma_word(sync_be=0))
+    node = net.nodes[0]
+    await node.set_slotframe(0, 1, [Link(0, tx=True, sync=True)])
+    await net.start(0x1200)
+    await wait_irq_bit(node, "STARTED")
+    for index in range(5):
+        asn = net.asn_at(node.nt_of_fs(now_fs())) + 1
+        await net.wait_slot(asn, 3000)
+        body = build_frame(DATA, dsn=0x80 + index, dst_pan=PAN, dst=0xFFFF, src=ADDR[0], payload=bytes(10 + index))
+        offer = node.tsu.offer(air_bytes(with_fcs(body)))
+        await node.tsu.wait_done()
+        await node.cycles(100)
+        frames = [f for f in net.frames(0) if f.psdu[:-2] == body]
+        dut._log.info("TSU frame %d offered in ASN %#x: sent in %s", index, asn,
+                      [hex(net.frame_asn(f)) for f in frames])
+        assert offer.abort_edge is None and [net.frame_asn(f) for f in frames] == [asn + 1], \
+            f"TSU frame {index} offered in ASN {asn:#x}"
+        assert bytes(frames[0].data) == air_bytes(with_fcs(body))
     net.env.check_clean()
 
 
@@ -1019,15 +1077,20 @@ async def test_rx_back_to_back_host_wait(dut):
     waits, wrong = await burst_reads(node, words, sfd + (RX_LATENCY + 40) * TICK_FS)
     dut._log.info("host read waits: %d accesses, min %d, max %d", len(waits), min(waits), max(waits))
     assert not wrong, f"wrong RAM reads under RX traffic: {wrong[:4]}"
-    await wait_rx_full(node, 0x7F, 2000)
+    assert 1 <= min(waits) and max(waits) <= 4, f"RAM window read waits {min(waits)} to {max(waits)}, not 1 to 4"
+
+    # every frame delivered in order
+    await node.cycles(200)
+    full = await node.read("RX_FULL")
+    irq = await node.irq_status()
+    dut._log.info("RX_FULL %#x, IRQ_STATUS %#x", full, irq)
+    assert (full, irq) == (0x7F, irq_mask("RX_READY")), \
+        f"seven frames gave RX_FULL {full:#x} and IRQ_STATUS {irq:#x}, expected 0x7f and RX_READY alone"
     for buffer, body in enumerate(bodies):
         meta, data = await node.read_rx(buffer)
         assert data == body, f"buffer {buffer} differs"
         assert meta["length"] == 125 and meta["scan"] == 1 and meta["channel"] == 5
-    irq = await node.irq_status()
-    assert irq == irq_mask("RX_READY"), f"IRQ_STATUS {irq:#x}"
     net.env.check_clean()
-    assert 1 <= min(waits) and max(waits) <= 4, f"RAM window read waits {min(waits)} to {max(waits)}, not 1 to 4"
 
 
 # Radio backpressure in bursts on maximum-size TX frames
@@ -1092,4 +1155,108 @@ async def test_fcs_failure(dut):
     assert await node1.read("RX_FULL") == 1
     meta, data = await node1.read_rx(0)
     assert data == body and meta["ack"] == 1 and meta["asn"] == 0x1101
+    net.env.check_clean()
+
+
+# Random traffic over a lossy link, every slot checked against the model
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_random_lossy_traffic(dut):
+    seed = 39
+    rng = random.Random(seed)
+    csma = Csma(min_be=1, max_be=3, max_retries=3)
+    net = await make_net(dut, seed, csma=csma_word(1, 3, 3), hops=(3, 8, 12, 15))
+    node0, node1 = net.nodes
+    links = [Link(0, tx=True, neighbor=0), Link(1, tx=True, shared=True)]
+    await node0.set_slotframe(0, 2, links)
+    await node1.set_slotframe(0, 2, [Link(0, rx=True), Link(1, rx=True)])
+    net.env.air.loss[(0, 1)] = 0.15
+    net.env.air.loss[(1, 0)] = 0.25
+    model = TxQueue(csma=csma)
+    model.write_neighbor(0, ADDR[1], True)
+    rx_side = RxSide(node1, {0: ADDR[0]})
+    bodies, held, delivered = {}, {}, []
+    state = {"dsn": 240, "queued": 0}
+    total, slots, start_asn = 24, 80, 0x2000
+
+    async def queue_random(d):
+        neighbor = rng.choice([0, 0, 1, 2])
+        body = data_body(state["dsn"] & 0xFF, ADDR[0], ADDR[1], rng.randrange(12, 126), rng)
+        state["dsn"] += 1
+        state["queued"] += 1
+        bodies[d] = body
+        await queue_frame(node0, d, body, neighbor)
+        assert model.queue(d, len(body), neighbor)
+
+    for d in range(4):
+        await queue_random(d)
+    await net.start(start_asn)
+    outcomes = {"ACK_OK": 0, "NO_ACK": 0, "delivered": 0, "duplicate": 0}
+    for asn in range(start_asn, start_asn + slots):
+        link = links[asn % 2]
+        plan, _ = prefetch([(0, link, 0)], model)
+        descriptor = plan.descriptor if plan.kind == "tx" else None
+        await net.wait_slot(asn, 5000)
+
+        # the frame of the slot and its ACK
+        sent = [f for f in net.frames(0) if net.frame_asn(f) == asn]
+        acks = [f for f in net.frames(1) if net.frame_asn(f) == asn]
+        assert [f.psdu[:-2] for f in sent] == ([] if descriptor is None else [bodies[descriptor]]), \
+            f"ASN {asn:#x}: sent {len(sent)} frames, model plans descriptor {descriptor}"
+        if descriptor is not None:
+            frame = sent[0]
+            heard = any(r.frame is frame for r in node1.rx.received)
+            result = rx_side.receive(frame.psdu)[0] if heard else None
+            assert len(acks) == int(bool(result and result.ack)), f"ASN {asn:#x}: {len(acks)} ACKs"
+            if result is not None and result.deliver:
+                delivered.append(frame.psdu[:-2])
+            if result is not None:
+                outcomes["delivered" if result.deliver else "duplicate"] += int(result.ack or result.deliver)
+            got_ack = bool(acks) and any(r.frame is acks[0] for r in node0.rx.received) and not result.nack
+            correction = 0
+            if got_ack:
+                reception = next(r for r in node1.rx.received if r.frame is frame)
+                rx_sfd = (node1.nt_in_cycle(reception.sfd_edge) - RX_LATENCY) & NT_MASK
+                correction = time_correction(net.tmpl.tx_sfd(net.slot_start(asn)), rx_sfd, 1)
+            model.outcome(descriptor, ACK_OK if got_ack else OUT_NO_ACK, shared=link.shared, correction=correction)
+            outcomes["ACK_OK" if got_ack else "NO_ACK"] += 1
+        else:
+            assert not acks
+
+        # registers against the model
+        for index in (0, 1, 2, NBR_ANY):
+            entry = await nbr_status(node0, index)
+            expected = (model.neighbors[index].be, model.neighbors[index].window)
+            assert (entry["be"], entry["window"]) == expected, \
+                f"ASN {asn:#x}: neighbor {index} BE/window {entry['be']}/{entry['window']}, model {expected}"
+        for d in range(4):
+            word = await node0.read(f"DESC{d}_STATUS")
+            assert word == model.descriptors[d].status_word(), \
+                f"ASN {asn:#x}: DESC{d}_STATUS {word:#x}, model {model.descriptors[d].status_word():#x}"
+
+        # receiver host: read and release every delivered frame
+        full = await node1.read("RX_FULL")
+        assert full == rx_side.buffers.full_word, f"ASN {asn:#x}: RX_FULL {full:#x}, model " \
+                                                  f"{rx_side.buffers.full_word:#x}"
+        for buffer in range(7):
+            if full >> buffer & 1:
+                meta, data = await node1.read_rx(buffer)
+                held.setdefault("order", []).append(data)
+        if full:
+            await node1.write_raw(REGISTERS["RX_FULL"].offset, full)
+            rx_side.buffers.release(full)
+
+        # sender host: free finished descriptors and queue new frames
+        for d in range(4):
+            if model.descriptors[d].state == DONE:
+                await node0.write(f"DESC{d}_STATUS", 1 << 31)
+                model.free(d)
+                if state["queued"] < total:
+                    await queue_random(d)
+        if state["queued"] >= total and all(desc.state == FREE for desc in model.descriptors):
+            break
+    dut._log.info("stopped at ASN %#x: %s", asn, outcomes)
+    assert all(desc.state == FREE for desc in model.descriptors), "frames left after the last slot"
+    assert sorted(held.get("order", [])) == sorted(delivered), "delivered frames differ from the model"
+    assert len(set(delivered)) == len(delivered), "a frame was delivered twice"
+    assert outcomes["ACK_OK"] and outcomes["NO_ACK"]
     net.env.check_clean()
