@@ -39,6 +39,9 @@ module cty_tsch_slot
   localparam int unsigned STEP_W = $clog2(MULT_W);
   localparam int unsigned LEAD_SHIFT = $clog2(START_LEAD);
   localparam int unsigned DIV_COUNT_W = $clog2(ASN_W + 1);
+  // The sequencer's instants lie within a slot of network time, so their low
+  // 32 bits decide the comparison exactly (up to 2^31 ticks, 26.8 s, away).
+  localparam int unsigned SEQ_CMP_W = 32;
   localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(MULT_W - 1);
 
   typedef enum logic [1:0] {
@@ -49,9 +52,9 @@ module cty_tsch_slot
 
   typedef enum logic [2:0] {
     PHASE_IDLE,
-    PHASE_NEXT,
     PHASE_PRE,
     PHASE_PREFETCH,
+    PHASE_NEXT,
     PHASE_START
   } phase_e;
 
@@ -62,8 +65,8 @@ module cty_tsch_slot
   } job_e;
 
   typedef enum logic [1:0] {
-    STAGE_TEMPLATE,
-    STAGE_BYTES,
+    STAGE_FIRST,
+    STAGE_SECOND,
     STAGE_LEAD
   } stage_e;
 
@@ -111,93 +114,94 @@ module cty_tsch_slot
   endfunction
 
   // Control state
-  mode_e                      mode_q;
-  mode_e                      mode_d;
-  phase_e                     phase_q;
-  phase_e                     phase_d;
-  job_e                       job_q;
-  job_e                       job_d;
-  stage_e                     stage_q;
-  stage_e                     stage_d;
-  logic         [ STEP_W-1:0] step_q;
-  logic         [ STEP_W-1:0] step_d;
-  logic                       stopping_q;
-  logic                       start_check_q;
-  logic                       event_written_q;
-  logic                       seq_done_q;
-  logic                       seq_fired_q;
-  logic                       seq_written_q;
-  logic                       sync_q;
-  logic         [        1:0] time_low_q;
-  near_t                      event_near_q;
-  near_t                      seq_near_q;
-  near_t                      late_near_q;
-  lead_select_e               lead_q;
+  mode_e                        mode_q;
+  mode_e                        mode_d;
+  phase_e                       phase_q;
+  phase_e                       phase_d;
+  job_e                         job_q;
+  job_e                         job_d;
+  stage_e                       stage_q;
+  stage_e                       stage_d;
+  logic         [   STEP_W-1:0] step_q;
+  logic         [   STEP_W-1:0] step_d;
+  logic                         stopping_q;
+  logic                         start_check_q;
+  logic                         event_written_q;
+  logic                         seq_done_q;
+  logic                         seq_fired_q;
+  logic                         seq_written_q;
+  logic                         sync_q;
+  logic         [          1:0] time_low_q;
+  near_t                        event_near_q;
+  near_t                        seq_near_q;
+  near_t                        late_near_q;
+  lead_select_e                 lead_q;
+  ts_select_e                   offset_q;
+  ts_select_e                   offset;
+  logic                         seq_wait_q;
+  logic                         seq_load;
 
   // Wide registers
-  nt_t                        slot_start_q;
-  nt_t                        next_start_q;
-  nt_t                        event_q;
-  nt_t                        seq_q;
-  asn_t                       asn_q;
-  logic         [MCAND_W-1:0] mcand_q;
-  logic         [MCAND_W-1:0] mcand_d;
-  logic         [ MULT_W-1:0] mult_q;
-  logic         [ MULT_W-1:0] mult_d;
-  logic         [PHR_LEN_W:0] bytes_q;
+  nt_t                          slot_start_q;
+  nt_t                          event_q;
+  nt_t                          seq_q;
+  asn_t                         asn_q;
+  logic         [  MCAND_W-1:0] mcand_q;
+  logic         [  MCAND_W-1:0] mcand_d;
+  logic         [   MULT_W-1:0] mult_q;
+  logic         [   MULT_W-1:0] mult_d;
+  logic         [  PHR_LEN_W:0] bytes_q;
 
   // Time advance of this cycle
-  logic         [        1:0] time_delta;
-  logic                       advance_one;
-  logic                       advance_two;
-  nt_t                        event_diff;
-  nt_t                        seq_diff;
-  near_t                      late_flags;
+  logic         [          1:0] time_delta;
+  logic                         advance_one;
+  logic                         advance_two;
+  nt_t                          event_diff;
+  logic         [SEQ_CMP_W-1:0] seq_diff;
+  near_t                        late_flags;
 
   // Events of the cycle
-  logic                       active;
-  logic                       event_reached;
-  logic                       seq_reached;
-  logic                       run_idle;
-  logic                       run_refused;
-  logic                       run_step;
-  logic                       run_late;
-  logic                       run_ok;
-  logic                       start_reached;
-  logic                       start_fire;
-  logic                       slot_begin;
-  logic                       slot_end_stop;
-  logic                       prefetch_fire;
-  logic                       time_lost;
-  logic                       pending_stop;
-  logic                       stop_now;
+  logic                         active;
+  logic                         event_reached;
+  logic                         seq_reached;
+  logic                         run_idle;
+  logic                         run_refused;
+  logic                         run_step;
+  logic                         run_late;
+  logic                         run_ok;
+  logic                         start_reached;
+  logic                         start_fire;
+  logic                         slot_begin;
+  logic                         slot_end_stop;
+  logic                         prefetch_fire;
+  logic                         time_lost;
+  logic                         pending_stop;
+  logic                         stop_now;
 
   // Adder and its operands
-  logic                       seq_request;
-  logic                       slot_job_wanted;
-  logic                       slot_load;
-  logic                       stepping;
-  logic                       add_en;
-  logic                       subtract;
-  logic                       stage_last;
-  logic                       seq_finish;
-  logic                       slot_finish;
-  nt_t                        augend;
-  nt_t                        addend;
-  nt_t                        sum;
-  us_t                        operand;
-  logic         [ LEAD_W-1:0] lead_ticks;
+  logic                         seq_request;
+  logic                         slot_job_wanted;
+  logic                         slot_load;
+  logic                         stepping;
+  logic                         add_en;
+  logic                         subtract;
+  logic                         stage_last;
+  logic                         seq_finish;
+  logic                         slot_finish;
+  nt_t                          augend;
+  nt_t                          addend;
+  nt_t                          sum;
+  us_t                          operand;
+  logic         [   LEAD_W-1:0] lead_ticks;
 
   // Register enables
-  logic                       slot_start_en;
-  logic                       asn_en;
-  logic                       next_start_en;
-  logic                       event_en;
-  logic                       seq_en;
-  nt_t                        next_start_d;
-  nt_t                        event_d;
-  nt_t                        seq_d;
-  asn_t                       asn_d;
+  logic                         slot_start_en;
+  logic                         asn_en;
+  logic                         event_en;
+  logic                         seq_en;
+  nt_t                          event_d;
+  nt_t                          seq_d;
+  asn_t                         asn_d;
 
   // Track the advance of network time
   always_comb begin
@@ -213,7 +217,7 @@ module cty_tsch_slot
   // stable for one cycle.
   always_comb begin
     event_diff = tsu_tsch_network_time - event_q;
-    seq_diff = tsu_tsch_network_time - seq_q;
+    seq_diff = tsu_tsch_network_time[SEQ_CMP_W-1:0] - seq_q[SEQ_CMP_W-1:0];
     late_flags.ahead = !event_diff[NT_W-1] ||
         ((&event_diff[NT_W-1:LEAD_SHIFT]) && (|event_diff[LEAD_SHIFT-1:0]));
     late_flags.minus_one = (&event_diff[NT_W-1:LEAD_SHIFT]) && (event_diff[LEAD_SHIFT-1:0] == '0);
@@ -231,7 +235,7 @@ module cty_tsch_slot
     end else begin
       time_low_q   <= tsu_tsch_network_time[1:0];
       event_near_q <= near_flags(event_diff);
-      seq_near_q   <= near_flags(seq_diff);
+      seq_near_q   <= near_flags(nt_t'($signed(seq_diff)));
       late_near_q  <= late_flags;
       sync_q       <= tsu_tsch_sync;
     end
@@ -277,11 +281,11 @@ module cty_tsch_slot
     endcase
 
     case (phase_q)
-      PHASE_IDLE:     if (run_ok) phase_d = PHASE_NEXT;
-      PHASE_NEXT:     if (slot_finish) phase_d = PHASE_PRE;
+      PHASE_IDLE:     if (run_ok) phase_d = PHASE_PRE;
       PHASE_PRE:      if (slot_finish) phase_d = PHASE_PREFETCH;
-      PHASE_PREFETCH: if (prefetch_fire) phase_d = PHASE_START;
-      PHASE_START:    if (slot_begin) phase_d = PHASE_NEXT;
+      PHASE_PREFETCH: if (prefetch_fire) phase_d = PHASE_NEXT;
+      PHASE_NEXT:     if (slot_finish) phase_d = PHASE_START;
+      PHASE_START:    if (slot_begin) phase_d = PHASE_PRE;
       default:        phase_d = PHASE_IDLE;
     endcase
 
@@ -304,37 +308,38 @@ module cty_tsch_slot
       event_written_q <= event_en;
       if (mode_d == MODE_IDLE) stopping_q <= 1'b0;
       else if (regs_slot_cmd.stop && ((mode_q == MODE_RUNNING) || start_fire)) stopping_q <= 1'b1;
-      if (prefetch_fire) start_check_q <= 1'b1;
+      if (slot_finish && (phase_q == PHASE_NEXT)) start_check_q <= 1'b1;
       else if (!event_written_q) start_check_q <= 1'b0;
     end
   end
 
   // Choose the adder job
-  // An instant request takes the adder at once. A slot computation that it
-  // interrupts starts again from its copy, because its sources are stable.
+  // A slot computation has the adder first and runs to its end, so that the
+  // next slot start is armed within the prefetch lead. An instant request
+  // waits for it, and a newer request restarts its own computation.
   always_comb begin
     seq_request = seq_slot_instant.valid && !tsu_tsch_step;
-    slot_job_wanted = ((phase_q == PHASE_NEXT) || (phase_q == PHASE_PRE)) && !stop_now;
-    slot_load = slot_job_wanted && !seq_request && (job_q == JOB_NONE);
+    slot_job_wanted = ((phase_q == PHASE_PRE) || (phase_q == PHASE_NEXT)) && !stop_now;
+    slot_load = slot_job_wanted && (job_q == JOB_NONE);
+    seq_load = (seq_request && (job_q == JOB_SEQ)) ||
+        ((seq_request || seq_wait_q) && (job_q == JOB_NONE) && !slot_job_wanted);
     stepping = job_q != JOB_NONE;
     add_en = stepping && mult_q[0];
     stage_last = (stage_q == STAGE_LEAD) || (step_q == STEP_LAST);
     seq_finish = (job_q == JOB_SEQ) && (stage_q == STAGE_LEAD) && !seq_request && !tsu_tsch_step;
-    slot_finish = (job_q == JOB_SLOT) && stage_last && !seq_request && !stop_now;
-    subtract = ((job_q == JOB_SEQ) && (stage_q == STAGE_LEAD)) ||
-        ((job_q == JOB_SLOT) && (phase_q == PHASE_PRE));
+    slot_finish = (job_q == JOB_SLOT) && stage_last && !stop_now &&
+        ((stage_q == STAGE_SECOND) || (phase_q == PHASE_NEXT));
+    subtract = (job_q == JOB_SEQ) ? (stage_q == STAGE_LEAD) : (stage_q == STAGE_SECOND);
 
-    // Select the accumulator and add the shifted operand
-    if (job_q == JOB_SEQ) augend = seq_q;
-    else if (phase_q == PHASE_NEXT) augend = next_start_q;
-    else augend = event_q;
+    // Add the shifted operand to the accumulator of the job
+    augend = (job_q == JOB_SEQ) ? seq_q : event_q;
     addend = NT_W'(mcand_q);
     sum = augend + (subtract ? ~addend : addend) + NT_W'(subtract);
 
-    // Select the operands of the next stage
-    if (seq_request) operand = template_pick(regs_slot_cfg.template, seq_slot_instant.offset);
-    else if (phase_q == PHASE_NEXT) operand = regs_slot_cfg.template.length;
-    else operand = regs_slot_cfg.prefetch;
+    // Select the operands of the first stage
+    offset = seq_request ? seq_slot_instant.offset : offset_q;
+    operand = seq_load ? template_pick(regs_slot_cfg.template, offset) :
+        regs_slot_cfg.template.length;
     case (lead_q)
       LEAD_TX:  lead_ticks = regs_slot_cfg.tx_lead;
       LEAD_CCA: lead_ticks = regs_slot_cfg.tx_lead_cca;
@@ -349,49 +354,54 @@ module cty_tsch_slot
     step_d  = step_q + 1'b1;
     mcand_d = mcand_q << 1;
     mult_d  = mult_q >> 1;
-    if (seq_request) begin
-      job_d   = JOB_SEQ;
-      stage_d = STAGE_TEMPLATE;
+    if (slot_load || seq_load) begin
+      job_d   = slot_load ? JOB_SLOT : JOB_SEQ;
+      stage_d = STAGE_FIRST;
       step_d  = '0;
       mcand_d = MCAND_W'(operand);
       mult_d  = regs_slot_cfg.us_ticks;
-    end else if (slot_load) begin
-      job_d   = JOB_SLOT;
-      stage_d = STAGE_TEMPLATE;
-      step_d  = '0;
-      mcand_d = MCAND_W'(operand);
-      // The first slot start is START_TIME itself, so its length is not added
-      mult_d  = ((phase_q == PHASE_NEXT) && (mode_q != MODE_RUNNING)) ? '0 : regs_slot_cfg.us_ticks;
+      // The first slot start is START_TIME itself, so no length is added
+      if (slot_load && (mode_q != MODE_RUNNING)) mult_d = '0;
     end else if (stepping && stage_last) begin
       step_d = '0;
-      if ((job_q == JOB_SEQ) && (stage_q == STAGE_TEMPLATE)) begin
-        stage_d = STAGE_BYTES;
+      if ((job_q == JOB_SEQ) && (stage_q == STAGE_FIRST)) begin
+        stage_d = STAGE_SECOND;
         mcand_d = MCAND_W'(regs_slot_cfg.byte_ticks);
         mult_d  = bytes_q;
-      end else if ((job_q == JOB_SEQ) && (stage_q == STAGE_BYTES)) begin
+      end else if ((job_q == JOB_SEQ) && (stage_q == STAGE_SECOND)) begin
         stage_d = STAGE_LEAD;
         mcand_d = MCAND_W'(lead_ticks);
         mult_d  = MULT_W'(1);
+      end else if ((job_q == JOB_SLOT) && (stage_q == STAGE_FIRST) && (phase_q == PHASE_PRE)) begin
+        stage_d = STAGE_SECOND;
+        mcand_d = MCAND_W'(regs_slot_cfg.prefetch);
+        mult_d  = regs_slot_cfg.us_ticks;
       end else begin
         job_d = JOB_NONE;
       end
     end
     // Drop a job that loses its purpose
-    if (tsu_tsch_step && (job_q == JOB_SEQ) && !seq_request) job_d = JOB_NONE;
-    if (stop_now && (job_q == JOB_SLOT) && !seq_request) job_d = JOB_NONE;
+    if (tsu_tsch_step && (job_q == JOB_SEQ) && !slot_load) job_d = JOB_NONE;
+    if (stop_now && (job_q == JOB_SLOT) && !seq_load) job_d = JOB_NONE;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_q   <= JOB_NONE;
-      stage_q <= STAGE_TEMPLATE;
-      step_q  <= '0;
-      lead_q  <= LEAD_NONE;
+      job_q      <= JOB_NONE;
+      stage_q    <= STAGE_FIRST;
+      step_q     <= '0;
+      lead_q     <= LEAD_NONE;
+      offset_q   <= TS_NONE;
+      seq_wait_q <= 1'b0;
     end else begin
-      job_q   <= job_d;
-      stage_q <= stage_d;
-      step_q  <= step_d;
-      if (seq_request) lead_q <= seq_slot_instant.lead;
+      job_q      <= job_d;
+      stage_q    <= stage_d;
+      step_q     <= step_d;
+      seq_wait_q <= (seq_request || seq_wait_q) && !seq_load && !tsu_tsch_step;
+      if (seq_request) begin
+        lead_q   <= seq_slot_instant.lead;
+        offset_q <= seq_slot_instant.offset;
+      end
     end
   end
 
@@ -400,7 +410,7 @@ module cty_tsch_slot
   ) u_operands (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (seq_request || slot_load || stepping),
+      .en   (seq_load || slot_load || stepping),
       .d    ({mcand_d, mult_d}),
       .q    ({mcand_q, mult_q})
   );
@@ -421,15 +431,10 @@ module cty_tsch_slot
     asn_en = run_ok || (slot_begin && (mode_q == MODE_RUNNING));
     asn_d = run_ok ? regs_slot_cfg.start_asn : asn_q + 1'b1;
 
-    next_start_en = (slot_load && (phase_q == PHASE_NEXT)) ||
-        ((job_q == JOB_SLOT) && (phase_q == PHASE_NEXT) && add_en && !seq_request);
-    next_start_d = slot_load ? slot_start_q : sum;
-
     // Follow START_TIME while stopped, for the lead check of a start
-    event_en = !active || prefetch_fire || (slot_load && (phase_q == PHASE_PRE)) ||
-        ((job_q == JOB_SLOT) && (phase_q == PHASE_PRE) && add_en && !seq_request);
+    event_en = !active || slot_load || ((job_q == JOB_SLOT) && add_en);
     if (!active) event_d = regs_slot_cfg.start_time;
-    else if (prefetch_fire || slot_load) event_d = next_start_q;
+    else if (slot_load) event_d = slot_start_q;
     else event_d = sum;
 
     seq_en = seq_request || ((job_q == JOB_SEQ) && add_en);
@@ -454,16 +459,6 @@ module cty_tsch_slot
       .en   (asn_en),
       .d    (asn_d),
       .q    (asn_q)
-  );
-
-  cty_gated_reg #(
-      .WIDTH(NT_W)
-  ) u_next_start (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (next_start_en),
-      .d    (next_start_d),
-      .q    (next_start_q)
   );
 
   cty_gated_reg #(

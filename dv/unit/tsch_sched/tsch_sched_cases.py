@@ -574,7 +574,8 @@ async def test_walk_basic(dut):
     await bench.write_bank(1, 0, sf1)
     await bench.run(start_asn)
     await bench.slots(30)
-    dut._log.info("%d slots, %d prefetches", len(bench.slot_starts), len(bench.prefetches))
+    dut._log.info("%d slots, %d prefetches, setup in %s cycles", len(bench.slot_starts),
+                  len(bench.prefetches), bench.ready_cycle - bench.run_cycle)
     if bench.ready_cycle is None or bench.ready_cycle - bench.run_cycle > SETUP_LIMIT:
         bench.fail(f"setup took {bench.ready_cycle} - {bench.run_cycle} cycles")
     if len(bench.prefetches) < 30:
