@@ -689,3 +689,263 @@ flops), the backoff groups (90), the descriptor fields (72), the DSN
 records (64) and the time corrections (48) are the largest groups. Of the
 logic, the nine window decrementers and their load selection take about
 220 cells, the lock choice about 140 and the outcome draw about 130.
+
+cty_tsch_slot
+-------------
+
+cty_tsch_slot turns network time into slots. It holds the ASN and the start
+of the slot in progress, raises the prefetch and slot start strobes, starts
+and stops the schedule, and serves two computations for other units: the
+instants of the sequencer and the moduli of the scheduler. It has no timer
+of its own. Every instant is compared with ``tsu_tsch_network_time``.
+
+Comparators
+~~~~~~~~~~~
+
+Two instants are watched at any time: the next slot event (a prefetch
+instant or a slot start) and the instant of the sequencer. Each comparator
+subtracts the instant from network time and registers three flags of the
+difference: at or above zero, −1 and −2. In the next cycle the instant is
+reached when the first flag is set, or when network time has advanced by at
+least one or two ticks from the −1 or −2 case. A strobe therefore comes in
+the first cycle in which the instant is reached, and the 48-bit subtraction
+stays off the event path. The flags describe the instant of the previous
+cycle, so an instant is watched from the second cycle after it is written,
+and one that is already reached then fires in that cycle. No strobe is
+raised in a cycle in which ``tsu_tsch_step`` is high.
+
+The sequencer's instants always lie within a slot of network time, so their
+comparator uses the low 32 bits of the difference, which is exact up to
+2\ :sup:`31` ticks (26.8 s) away. The slot event comparator uses all 48 bits,
+because START_TIME may lie further ahead. It also gives the lead check of a
+start command, from flags of START_TIME − NT at −1,023, −1,024 and −1,025
+ticks, which the comparator follows while the schedule is stopped.
+
+Adder
+~~~~~
+
+One 48-bit adder serves every product of the unit by shift and add, with
+the multiplier taken eight bits at a time, one bit per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - stages
+     - cycles
+   * - prefetch instant of slot N
+     - S(N) + U × TS_LENGTH, then − U × PREFETCH
+     - 17
+   * - start of slot N + 1, after the prefetch
+     - S(N) + U × TS_LENGTH
+     - 9
+   * - instant of the sequencer
+     - base + U × template, + B × bytes, − lead
+     - 18
+
+A slot job has the adder first and runs to its end. An instant request that
+finds the adder busy waits, and its base, select, byte count and lead are
+held. A newer request restarts a computation of the sequencer. The start of
+slot N + 1 is computed after the prefetch, so the unit keeps no register for
+it. PREFETCH × US_TICKS of at least 64 ticks leaves that job and a waiting
+instant job room before the slot starts. In the first slot the length term
+is multiplied by zero, so the prefetch instant is START_TIME − U × PREFETCH
+and the slot start is START_TIME.
+
+TS_RX_END selects TS_RX_WAIT, so the sequencer asks for the close of an RX
+window with the RX open instant as its base.
+
+Modulo
+~~~~~~
+
+The scheduler's moduli use a restoring remainder of their own, so they never
+wait for the adder. A request latches the 40-bit dividend and the 16-bit
+divisor, and one quotient bit is formed per cycle over 40 cycles. A new
+request restarts the computation.
+
+Modes and strobes
+~~~~~~~~~~~~~~~~~
+
+The unit is stopped, pending or running. A start command reaches it in
+cycle R and is checked in this order: RUN_REFUSED while running or pending
+or with the sync flag low, TIME_LOST (as an event only) with a step strobe
+in R, START_LATE when START_TIME − NT of cycle R is below START_LEAD as a
+signed 48-bit value. Otherwise the start is pending from R + 1, with the
+ASN at START_ASN and the slot start at START_TIME.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - cycle
+   * - slot start strobe, prefetch strobe
+     - the first cycle c in which the instant is reached, from the second
+       cycle after the instant is computed
+   * - first prefetch
+     - the first cycle in which its instant is reached and
+       ``sched_slot_ready`` is high
+   * - new ASN and slot start on ``slot_all_state``
+     - c + 1
+   * - STARTED
+     - with the first slot start strobe
+   * - instant value on ``slot_seq_instant``
+     - R + 18 for a request in R with the adder free, later by the wait for a
+       slot job (at most 17 cycles)
+   * - ``slot_seq_fire``
+     - the first cycle, from R + 19, in which the instant is reached, once,
+       never in the cycle of a new request or of a step
+   * - modulo answer
+     - exactly R + 41, for one cycle, remainder held until the next request
+   * - TIME_LOST on a step while running or pending
+     - the cycle of the step, with the stop strobe, stopped from the next
+       cycle, any instant of the sequencer cancelled
+   * - TIME_LOST when the next slot has already begun
+     - the first cycle in which its start is watched, with the stop strobe
+   * - SYNC_LOST
+     - the first cycle in which the sync flag is low while running or
+       pending
+
+A stop command while running suppresses later prefetch strobes and ends the
+schedule in the cycle in which the next slot start is reached, with the stop
+strobe and without a slot start strobe. A stop command in a slot start cycle
+applies to the slot that starts, and one in a prefetch cycle lets that
+prefetch through. A stop command while pending stops the schedule in its own
+cycle.
+
+Area
+~~~~
+
+Synthesized alone, the unit takes 2,877 cells with 343 flops and 9 clock
+gates. The five wide registers (ASN, slot start, slot event, sequencer
+instant and the modulo's dividend) hold 224 of the flops. The two
+comparators, the adder, the template selection and the ASN incrementer are
+most of the logic.
+
+cty_tsch_sched
+--------------
+
+cty_tsch_sched walks the two slotframes, applies the schedule changes and
+picks the cell of the next slot in the prefetch cycle. Each slotframe has a
+walker with its counter, its pointer, its active bank and a copy of its size,
+and the hopping index and a copy of L are shared. The candidates of one slot
+are held in flops, CAND_MAX per slotframe, each with its options, neighbor
+and hopping index.
+
+Walk
+~~~~
+
+The walk of slot N + 1 starts 192 cycles after the slot start strobe of
+slot N. It takes slotframe 0 and then slotframe 1. For each, it reads the
+link at the pointer and takes it as a candidate while its offset equals the
+counter, and stops at the first link with a higher offset or at the end of
+the list. Link reads go through ``sched_mem_req``. A read is held until it is
+granted, the next one is raised no earlier than the fourth cycle after the
+grant, and the word is registered in the cycle after the grant and checked
+in the cycle after that, because the RAM's output arrives late in the cycle.
+After a slotframe's walk its counter increments, and at the wrap to 0 the
+pointer returns to the head.
+
+Every link read is checked: an offset at or above the size, a channel offset
+at or above L, or a neighbor index from 8 to 14 is an error. A link that is
+taken or that ends the walk must not be below the counter, and a link of the
+counter after CAND_MAX candidates is an error. An error raises
+``sched_regs_error`` of that slotframe for one cycle and stops that
+slotframe at once, with its candidates of the walk dropped. The other
+slotframe and the schedule go on. A size of 0, an L of 0 or above 16, or a
+link count above 32 stops the slotframe at its next walk in the same way. A
+slotframe stopped by an error starts again only with an ENABLE write of 1
+or a new start.
+
+A slotframe whose active bank has a link count of 0 keeps running: its
+counter increments and wraps, a pending bank swap takes effect at counter 0,
+and it gives no candidates.
+
+Start index
+~~~~~~~~~~~
+
+When a slotframe starts, with counter c0, link count n and START_INDEX i,
+the walk first reads link i − 1, or link n − 1 when i is 0, and then walks
+from the resulting pointer. The rules are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - rule
+   * - n = 0
+     - i must be 0, nothing is read
+   * - i > n
+     - error
+   * - 1 ≤ i ≤ n
+     - link i − 1 must have an offset below c0, and the walk's first read of
+       link i (when i < n) must not be below c0
+   * - i = 0, n ≥ 1
+     - if link n − 1 has an offset below c0, the pointer starts at the end of
+       the list and waits for the wrap; otherwise it starts at 0, and link 0
+       must not be below c0
+
+So an index of 0 also names the end of the list, which is the only way to
+give it when n is 32.
+
+Changes and moduli
+~~~~~~~~~~~~~~~~~~
+
+The start and every change use the same records, one per slotframe and one
+for L. A record holds the slots left until its target slot, the remainder of
+its modulo and the enable that it asks for. The moduli of the records run one
+at a time on the slot clock, sf0 first, on the ASN of the cycle in which they
+are requested, and the remainder is then incremented once per slot left, so
+it is the counter of the target slot. The first cycle of a walk applies the
+records whose target is the slot walked: the slotframe takes its counter,
+enable and size, and restarts at START_INDEX, and L and the hopping index
+are replaced. A walk waits while a record of its own slot is still being
+computed.
+
+At the start the records target START_ASN, and the first walk runs when
+their moduli are done. ``sched_slot_ready`` rises at the end of that walk,
+within 155 cycles in the unit tests with 30 % of the grants stalled, and
+stays high until the schedule stops.
+
+While running, an ENABLE write that differs from SF_ACTIVE, a size write and
+an L write target slot A + 2, where A is ``slot_all_state.asn`` in the cycle
+in which the write reaches the unit, or that ASN + 1 in a slot start cycle.
+A newer change of the same record replaces the older one. Writes while the
+start is pending are ignored.
+
+A swap request waits for the first walk for counter 0 that begins after it
+(a request in that walk's first cycle counts). While the slotframe is not
+running, the swap takes effect at once.
+
+If a walk has not ended when the next one is due, every running slotframe
+stops with SCHED_ERROR.
+
+Cell choice
+~~~~~~~~~~~
+
+In the prefetch cycle ``sched_txq_cell`` is formed without a flop from the
+candidates of the slotframes whose walk of the next slot has ended, and from
+``txq_sched_offer``. The first candidate of the highest rank wins: a TX link
+with a frame (a served queue whose head is offered, with a zero window on a
+shared link, or the TSU frame on a SYNC link), then an RX link, then any
+link, slotframe 0 first and list order within a slotframe. The channel is
+HOP_LIST at the candidate's hopping index, read in the prefetch cycle. The
+cell's valid bit is high only in the prefetch cycle and only with a
+candidate.
+
+Area
+~~~~
+
+Synthesized alone, the unit takes 2,520 cells with 277 flops and 13 clock
+gates. The counters, sizes and pending remainders of the two slotframes (96
+flops), the candidates and the registered link word are the largest groups.
+
+Unit tests
+~~~~~~~~~~
+
+dv/unit/tsch_sched runs the scheduler with cty_tsch_slot, a network time
+model and a RAM model whose grant stalls at random, and compares every
+prefetch cell, slot start and error with a Python model of the walker and
+cell rules. Its twelve tests cover the walk and its read timing, the start
+index in the middle and at the list ends, a wrong index, the range errors,
+cell priority, a bank swap, enable, resize and L changes while running, random
+schedules, start and stop, and the instants of the sequencer.
