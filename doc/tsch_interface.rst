@@ -170,13 +170,13 @@ c + 2. An instant that is already reached when the block computes it is
 acted on as soon as it is computed. The prefetch cycle P of a slot is
 c + 1, where c is the first cycle in which its prefetch instant is reached.
 
-A host command (a register write that asks for an action, such as RUN, QUEUE,
-FREE, a neighbor write or a schedule change) reaches the unit that carries
-it out in the cycle after the APB access phase that carries it, and takes
-effect at the end of that cycle. Configuration fields take effect in the
-cycle after the access phase. Where this document says that two things
-happen "in one cycle", a host command means the cycle in which it reaches
-its unit.
+A host command (a register write that asks for an action, such as RUN,
+QUEUE, FREE, a neighbor write, an LFSR_SEED write or a schedule change)
+reaches the unit that carries it out in the cycle after the APB access phase
+that carries it, and takes effect at the end of that cycle. Configuration
+fields take effect in the cycle after the access phase. Where this document
+says that two things happen "in one cycle", a host command means the cycle
+in which it reaches its unit.
 
 Time port
 ---------
@@ -673,9 +673,18 @@ values, and the plans of slots up to A + 1 use the old ones.
   then on is checked against the new L.
 
 A write of SFn_CTRL whose ENABLE equals SF_ACTIVE changes nothing but the
-SWAP request, so a read-modify-write that sets SWAP never restarts a walker.
-Do not write SFn_SIZE, SFn_CTRL.ENABLE or HOP_LEN while the start is
-pending. The result is not specified.
+SWAP request. SF_ACTIVE follows an enable or a disable when the walk for
+slot A + 2 begins, and a later change of the same slotframe before then
+replaces the earlier one with its own A + 2. SCHED_ERROR clears SF_ACTIVE
+and leaves ENABLE set. After SCHED_ERROR, a write of SFn_CTRL with
+ENABLE = 1, including a read-modify-write that only sets SWAP, is therefore
+an enable and restarts the walker at slot A + 2 with the START_INDEX in
+SFn_LINKS at that time. This is intended, and it is how you restart a
+slotframe after an error, so write START_INDEX for the counter of slot
+A + 2 first.
+
+You must not write SFn_SIZE, SFn_CTRL.ENABLE or HOP_LEN while the start is
+pending, because the result of such a write is not specified.
 
 Plan
 ----
@@ -723,10 +732,13 @@ either the TSU frame or one descriptor.
   the TSU frame, ahead of any host frame for that link.
 * Otherwise a TX cell carries its frame. Its descriptor becomes LOCKED at
   the end of P.
-* If the cell has the TX and SHARED options, every neighbor index that the
-  cell serves, that has a QUEUED descriptor and a nonzero backoff window,
-  decrements its window by one at the end of P. This holds whether the cell
-  is then used for TX, RX or idles.
+* Every candidate link of slot N + 1 (of either slotframe) that has the TX
+  and SHARED options counts down the backoff of the neighbor indices that it
+  serves, whichever cell is chosen. A link to n (0 to 7) serves n, and a
+  link to 15 serves every index from 0 to 7 and 15. Each served index that
+  has a QUEUED descriptor and a nonzero window at the start of P decrements
+  its window by one at the end of P. An index is decremented at most once
+  per slot, however many links serve it.
 * The TSU frame's window and hold count change at P as given in "TSU frames
   in SYNC cells".
 
@@ -764,8 +776,10 @@ DESCd_QUEUE. Write a TX buffer only while its descriptor is FREE or DONE.
      - FREE command, to FREE
 
 A QUEUE command is accepted only for a FREE descriptor with LENGTH from 1
-to 125, NEIGHBOR from 0 to 7 or 15, and ASN_OFFSET either 0 or at most
+to 125, NEIGHBOR from 0 to 7 or 15, and ASN_OFFSET either 0 or from 3 to
 LENGTH − 5. Otherwise it is refused with DESC_REFUSED and changes nothing.
+ASN_OFFSET 1 and 2 are refused because bytes 0 to 2 hold the frame control
+and the DSN.
 An accepted QUEUE puts the descriptor at the tail of the queue of its
 neighbor and clears RESULT, RETRIES and TIME_CORRECTION. A FREE command is
 accepted for a QUEUED or DONE descriptor, does nothing for a FREE one, and is
@@ -774,8 +788,38 @@ refused with DESC_REFUSED for a LOCKED one.
 Outcomes
 ~~~~~~~~
 
-Every planned descriptor gets exactly one outcome. The outcome is applied
-within 8 cycles after the event that decides it, at the end of one cycle.
+Every planned descriptor gets exactly one outcome. An outcome is given in
+one cycle and applied at the end of that cycle, and at most one outcome is
+given per cycle. The cycle is fixed by the event that decides it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome given in
+   * - the radio's cca_abort in cycle A
+     - A + 1 (CCA_BUSY)
+   * - tx_start and the last byte taken, the later of them in cycle X
+     - X + 1 (SENT, or NO_ACK for a frame with AR whose ACK window is not
+       opened)
+   * - end of the frame received in the ACK window, last byte in cycle E
+     - E + 3 (ACK_OK or NO_ACK)
+   * - ACK window close or ACK limit first reached in cycle c
+     - c + 2 (NO_ACK)
+   * - sync flag low at the TX valid instant, first reached in cycle c
+     - c + 2 (NOT_SENT)
+   * - slot end in cycle S, with the frame not yet on air or the ACK window
+       still open
+     - S + 1 (NOT_SENT or NO_ACK)
+   * - a plan of the next slot dropped in cycle S (below)
+     - S + 1, or S + 2 when the outcome of the slot that ends in S takes
+       S + 1 (NOT_SENT)
+
+A stop drops the plan of the next slot in the slot-start cycle S that ends
+the slot in progress. A time loss drops it in the cycle S in which
+TIME_LOST is raised, which is a slot-start cycle when the start of the
+following slot is already reached. A slot that idles because a frame is
+still on air drops its plan in the cycle S in which it starts.
 
 .. list-table::
    :header-rows: 1
@@ -804,12 +848,12 @@ After SENT or ACK_OK, on any cell, the backoff of the frame's neighbor index
 (NBR_ANY for 15) returns to BE = MIN_BE and window 0. After NO_ACK or
 CCA_BUSY, if RETRIES before this failure is at least MAX_RETRIES, the
 descriptor becomes DONE with RESULT NO_ACK or CCA_FAIL, after the kind of
-this failure. Otherwise it is QUEUED again at its old place in the queue.
-In both cases RETRIES increments, saturating at 15, and, if the cell had
-the SHARED option, the neighbor's BE becomes min(BE + 1, MAX_BE) and its
-window a draw in [0, 2\ :sup:`BE` − 1] with the new BE. A dedicated cell
-leaves the backoff unchanged. A frame is thus attempted at most MAX_RETRIES + 1 times. MIN_BE,
-MAX_BE and SYNC_BE values above 7 act as 7.
+this failure. Otherwise it is QUEUED again at its old place in the queue. In
+both cases RETRIES increments, saturating at 15, and, if the cell had the
+SHARED option, the neighbor's BE becomes min(BE + 1, MAX_BE) and its window
+a draw in [0, 2\ :sup:`BE` − 1] with the new BE. A dedicated cell leaves the
+backoff unchanged. A frame is thus attempted at most MAX_RETRIES + 1 times.
+MIN_BE, MAX_BE and SYNC_BE values above 7 act as 7.
 
 A planned transmission gets NOT_SENT when its slot idles because the frame
 before it is still on air, when the sync flag is low at its TX valid
@@ -834,8 +878,10 @@ LFSR
 ~~~~
 
 Backoff draws come from a 16-bit Galois LFSR with the polynomial
-x\ :sup:`16` + x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11` + 1. Its reset
-value is 0xACE1. It steps only on a draw. A draw shifts the state right by
+x\ :sup:`16` + x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11` + 1. Reset loads
+0xACE1. A write of LFSR_SEED loads bits 15:0 of the written value, or 0xACE1
+when they are 0, and a read returns the current state. Otherwise it steps
+only on a draw. A draw shifts the state right by
 one and, if the bit shifted out was 1, XORs 0xB400 into it. The draw is the
 new state masked to its low e bits, e being BE for a neighbor and SYNC_BE
 for a TSU frame. Draws are taken at outcomes (NO_ACK or CCA_BUSY on a shared
@@ -843,26 +889,40 @@ cell) and at TSU offers. When both fall in one cycle, the outcome takes the
 first step and the TSU offer the second. For example the first draw after
 reset gives state 0xE270, so a draw with e = 2 is 0.
 
+A write of LFSR_SEED is a host command, so it loads the LFSR at the end of
+the cycle after its access phase. The write wins over a draw in that cycle.
+The draws of that cycle step from the loaded value instead of the old
+state, in the order above, so the first of them takes the first step of
+the new sequence.
+
 TSU frames in SYNC cells
 ------------------------
 
 A SYNC TX cell is a slot whose cell, as chosen in "Cell choice", has the TX
 and SYNC options. The TSU's sync frames go only in such cells. At each offer
 the block draws a window w in [0, 2\ :sup:`SYNC_BE` − 1] and sets a hold
-count h to 0. At every prefetch cycle while the frame waits and the
+count h to 0. Every offer draws and steps the LFSR, including an offer that
+is refused at once. At every prefetch cycle P while the frame waits and the
 schedule runs:
 
-* if the cell of the next slot is a SYNC TX cell and w is 0, the frame is
-  granted for that slot,
-* otherwise h increments, and w decrements if the cell is a SYNC TX cell,
-* if h has then reached SYNC_HOLD_MAX, the block refuses the frame with
-  ``tsch_tsu_cca_abort`` in the cycle after P.
+* if w is 0 at the start of P and the chosen cell of the next slot is a
+  SYNC TX cell, the frame is granted for that slot (a waiting frame with
+  w = 0 makes a link with the TX and SYNC options rank as a link that has a
+  frame),
+* otherwise h increments,
+* if the candidates of the next slot include a link with the TX and SYNC
+  options and w is not 0, w decrements by one, whichever cell is chosen,
+* if the frame is not granted and h is then at least SYNC_HOLD_MAX, the
+  block refuses the frame with ``tsch_tsu_cca_abort`` in the cycle after P.
 
-The frame is thus granted in the (w + 1)th SYNC TX cell after the offer, and
-h counts slots, so the frame is refused after SYNC_HOLD_MAX slots without a
-grant even when the schedule has no SYNC TX link at all. An offer in a
-prefetch cycle is not part of that prefetch. A granted frame goes on air at
-the TX valid instant of its slot, with tx_cca set when the cell is shared
+The window thus counts the slots that have a TX and SYNC candidate, and
+once w such slots have passed, the frame is granted at the first prefetch
+whose chosen cell is a SYNC TX cell. The hold count h counts every slot without a grant, so
+the frame is refused after SYNC_HOLD_MAX slots without a grant even when the
+schedule has no SYNC TX link at all. With SYNC_HOLD_MAX = 0 a frame that the
+first prefetch after its offer does not grant is refused there. An offer in
+a prefetch cycle is not part of that prefetch. A granted frame goes on air
+at the TX valid instant of its slot, with tx_cca set when the cell is shared
 and CCA_EN is set. It opens no ACK window and gets no outcome of its own,
 because the TSU's frames carry no AR and the TSU handles its own retries.
 
@@ -901,17 +961,24 @@ ACK decision
 ~~~~~~~~~~~~
 
 A frame needs an ACK when all of these hold: its FCS is good, it is a data
-or MAC command frame of version 0 to 2, its destination address equals
-SHORT_ADDR or EXT_ADDR (not broadcast) and its destination PAN ID passes the
-filter, AR is set, it has a DSN, it has a source address, and the block is
-not in scan mode. The decision below is taken for every frame that needs an
-ACK. The sequencer sends the Enhanced ACK only for the frame of an RX cell
-(its SFD came while rx_on was high for that cell), and only when the sync
-flag is high at the ACK's valid instant and the slot has not ended. The
-delivery and the record follow the decision whether or not the ACK goes on
-air, so a sender that misses the ACK retries, and its retry is acknowledged
-from the record without a second delivery. The decisions are taken in this
-order:
+or MAC command frame of version 0 to 2, its destination PAN ID passes the
+filter, its destination address is this node's own address by the filter's
+rule (equal to SHORT_ADDR, or equal to EXT_ADDR), AR is set, it has a DSN,
+it has a source address, and the block is not in scan mode. The broadcast
+address is never this node's own address, and SHORT_ADDR values 0xFFFE and
+0xFFFF match no short destination, so they never make a frame unicast to
+this node. PROMISCUOUS does not change the decision.
+
+The decision below is taken for every frame that needs an ACK, whether or
+not the ACK goes on air. The sequencer sends the Enhanced ACK only for the
+frame of an RX cell (its SFD came while rx_on was high for that cell), and
+only when the sync flag is high at the ACK's valid instant and the slot has
+not ended. The duplicate test, the delivery and the record follow the
+decision in every case. A frame that arrives while the sync flag is low,
+in an ACK window, after rx_on fell or outside any cell is therefore tested
+and recorded like the frame of an RX cell, and a sender that misses the ACK
+retries and is caught by the duplicate test without a second delivery. The
+decisions are taken in this order:
 
 1. A frame that the TSU reports as its sync frame: ACK with NACK clear, not
    delivered, the record is not touched.
@@ -936,31 +1003,38 @@ valid bit is cleared by reset and by every host write of the entry.
 
 The Enhanced ACK of a received frame is sent with its SFD at the frame's
 nominal end + US_TICKS × TS_TX_ACK_DELAY, if the slot has not ended before
-its valid instant. The decision is ready within 64 cycles after the last
-byte. If the valid instant comes earlier, valid rises when the decision is
-ready.
+its valid instant. The block prepares the ACK after it has seen the end of
+the frame (see "Slot sequence"), and the preparation ends at most 25 cycles
+later. Valid rises at the later of cycle c + 2, c being the first cycle in
+which the ACK valid instant is reached, and the cycle in which the
+preparation ends.
 
 Buffers and metadata
 ~~~~~~~~~~~~~~~~~~~~
 
-There are seven RX buffers of 128 bytes. In the cycle of a frame's PHR, the
-lowest-numbered buffer whose RX_FULL bit is clear in that cycle is reserved
-for it, or none if all seven hold frames. A release that reaches the block
-in the PHR cycle is not seen by that choice, and a release during the frame
-does not change it. The buffer writer is busy with the previous frame until
-18 cycles after that frame's last byte if it was delivered, and 2 cycles
-after it otherwise. A PHR that comes while the writer is busy gets no
-buffer. Frames on air are thousands of cycles apart, so this matters only
-to a radio model that sends frames back to back.
+There are seven RX buffers of 128 bytes. A buffer is free when its RX_FULL
+bit is clear and it is not reserved by a frame that is still being written
+or decided. One buffer writer serves every frame. It is busy from the PHR
+of a frame that got a buffer until 18 cycles after that frame's last byte
+if the frame is delivered, and until 2 cycles after it otherwise. In the
+cycle of a frame's PHR, if the writer is not busy, the lowest-numbered free
+buffer is reserved for the frame, or none if all seven hold frames. A PHR
+that comes while the writer is busy gets no buffer, so a reserved buffer is
+never given to a second frame. A release that reaches the block in the PHR
+cycle is not seen by the choice, and a release during the frame does not
+change it. Frames on air are thousands of cycles apart, so the busy writer
+matters only to a radio model that sends frames back to back.
+
 The frame is written without its FCS into the reserved buffer as it
 arrives, byte k in bits 8(k mod 4) + 7 to 8(k mod 4) of word k/4. Bytes
 beyond the length in its last word are not specified. A frame that is not
 delivered frees its buffer again.
 
 A frame is delivered by writing its metadata and then setting its bit in
-RX_FULL and raising RX_READY. Delivery comes after the TSU's report cycle
-exactly 19 cycles after the last byte, after the TSU's report cycle. You
-release a buffer by writing a 1 to its bit in RX_FULL.
+RX_FULL and raising RX_READY. With E the cycle of the frame's last byte,
+the bit reads 1 and RX_READY is raised in cycle E + 19, after the TSU's
+report cycle E + 2. RX_DROP and RX_OVERFLOW of a frame are raised in cycle
+E + 3. You release a buffer by writing a 1 to its bit in RX_FULL.
 
 .. list-table::
    :header-rows: 1
@@ -1021,9 +1095,11 @@ At the start of slot N the sequencer loads the plan and sets the channel.
 * Idle cell: nothing.
 
 The block sees an SFD two cycles after its strobe, so an SFD strobe in cycle
-S keeps rx_on high only when rx_on is still high in cycle S + 2. rx_on falls
-and the outcome of a TX cell is decided in the cycle after the block has
-seen the frame's end, which is three cycles after its last byte.
+S keeps rx_on high only when rx_on is still high in cycle S + 2. It sees the
+end of a frame three cycles after the frame's last byte. With E the cycle of
+the last byte, rx_on is low from cycle E + 3, and the outcome of a TX cell's
+ACK wait (ACK_OK, or NO_ACK for a frame that is not a matching ACK) is given
+in E + 3.
 
 Slot end
 ~~~~~~~~
@@ -1123,16 +1199,23 @@ The packet RAM holds 512 words of 32 bits. Byte n of a buffer is bits
 You reach word w at APB byte address 0x800 + 4w. The RAM contents after
 reset are undefined, and the block reads no word that you have not written.
 
+The RAM has one port, shared by three engines (the RX buffer writer, the TX
+frame source and the scheduler's walker) and the host window. Every engine
+holds its request until it is granted and makes no request in the three
+cycles after its own grant. Requests are granted in the priority order RX,
+TX, scheduler, host, so a host access waits at most four cycles.
+
 Registers
 ---------
 
 Registers are 32 bits wide. An access to an address below 0x800 that is not
 listed gives PSLVERR, reads zero and changes nothing. PADDR[1:0] are
 ignored. Register accesses complete without wait states. A RAM window
-access waits for the packet RAM: pready is low for up to three cycles of
-the access phase of a write and for one to four cycles of a read. Reserved bits read as zero and ignore writes, and writes
-to read-only fields are ignored. A write sets all writable fields of the
-word at once.
+access waits for the packet RAM (see "Packet RAM"): pready is low for up to
+three cycles of the access phase of a write and for one to four cycles of a
+read. Reserved bits read as zero and ignore writes, and writes to read-only
+fields and read-only registers are ignored. A write sets all writable
+fields of the word at once.
 
 .. list-table::
    :header-rows: 1
@@ -1321,10 +1404,21 @@ word at once.
      - RX_FULL
      - 0
      - RX buffers holding a frame, write ones to release
+   * - 0x168
+     - LFSR_SEED
+     - 0x0000_ACE1
+     - backoff LFSR, write to seed it
    * - 0x800 to 0xFFC
      - RAM
      - undefined
      - packet RAM window
+
+The register header names the address of each register ``CTY_TSCH_``,
+the register name and ``_OFFSET`` (a macro of the index for SFn, DESCd and
+NBRn, named without the index). The template registers TS_CCA_OFFSET to
+TS_LENGTH are the exception, and their addresses end in ``_REG``
+(``CTY_TSCH_TS_CCA_OFFSET_REG`` is 0x064 and ``CTY_TSCH_TS_CCA_REG`` is
+0x068).
 
 Access is RO (read only), RW (read and write), W1C (read, and a one written
 clears the bit), W1S (a one written sets a request, read shows it) or WO
@@ -1605,11 +1699,11 @@ clears the bit), W1S (a one written sets a request, read shows it) or WO
      - 0
      - links in bank 1, 0 to 32
    * - SFn_LINKS
-     - 20:16
+     - 21:16
      - START_INDEX
      - RW
      - 0
-     - pointer at the start, enable or resize
+     - pointer at the start, enable or resize, 0 to 32
    * - DESCd_QUEUE
      - 6:0
      - LENGTH
@@ -1694,12 +1788,22 @@ clears the bit), W1S (a one written sets a request, read shows it) or WO
      - W1C
      - 0
      - buffer b holds a delivered frame, a 1 written releases it
+   * - LFSR_SEED
+     - 15:0
+     - SEED
+     - RW
+     - 0xACE1
+     - a write loads the LFSR (0 loads 0xACE1), a read returns its state
 
 A write of DESCd_QUEUE is a QUEUE command. A read returns the fields of the
 last accepted QUEUE. A write of NBRn sets KEY and VALID, clears
-RECORD_VALID, and sets BE to MIN_BE and WINDOW to 0. A write of CTRL that
-leaves RUN as it reads is neither a start nor a stop. Reading ASN_LO copies
-ASN[39:32] into the snapshot that ASN_HI returns.
+RECORD_VALID, and sets BE to MIN_BE and WINDOW to 0. NBR_ANY is read-only,
+and a write of it is ignored. A write of LFSR_SEED loads the LFSR as
+described in "LFSR". A write of CTRL that leaves RUN as it reads is neither
+a start nor a stop. When the block clears RUN (on RUN_REFUSED, START_LATE or
+TIME_LOST) in the cycle of the access phase of a CTRL write, the clear wins.
+The RUN bit of the write is lost and its other bits are written. Reading
+ASN_LO copies ASN[39:32] into the snapshot that ASN_HI returns.
 
 The template, US_TICKS, BYTE_TICKS, TX_LEAD, TX_LEAD_CCA, RX_LATENCY and
 PREFETCH are read whenever the block uses them, so change them only while
@@ -1710,11 +1814,12 @@ Interrupts
 ----------
 
 ``tsch_host_irq`` is high while any bit is set in both IRQ_STATUS and
-IRQ_ENABLE. A status bit is set in the cycle after the unit reports its
-event. A write-one-to-clear in the cycle in which the bit is set again leaves
-it set. An IRQ_ENABLE write takes effect on the interrupt in the cycle after
-its access phase. A bit records that at least one such event happened since
-it was last cleared.
+IRQ_ENABLE. An event sets its IRQ_STATUS bit at the end of the cycle in
+which it is raised, so the bit reads 1 from the next cycle, and
+``tsch_host_irq`` follows one cycle after the event. A write-one-to-clear in
+the cycle in which the bit is set again leaves it set. An IRQ_ENABLE write
+takes effect on the interrupt in the cycle after its access phase. A bit
+records that at least one such event happened since it was last cleared.
 
 .. list-table::
    :header-rows: 1
@@ -1810,7 +1915,7 @@ whose setup phase is in the first cycle after the synchronized reset is
 released is served normally, and so is an SFD in that cycle.
 
 After reset every register holds its reset value, the schedule is stopped,
-every descriptor is FREE, every RX buffer is free and NEXT is 0, every
+every descriptor is FREE, every RX buffer is free, every
 neighbor entry and NBR_ANY has BE = 1, window 0, VALID and RECORD_VALID
 clear, and the LFSR holds 0xACE1. The packet RAM keeps whatever it held, and
 nothing reads it before you write it. A TSU valid that is high in the first
@@ -1870,7 +1975,11 @@ reach their unit, which is the cycle after their access phase.
    * - TSU offer and an outcome draw in one cycle
      - the outcome takes the first LFSR step
    * - TSU offer while stopped or pending
-     - refused in the next cycle
+     - refused in the next cycle, its window is still drawn
+   * - LFSR_SEED write and a draw in one cycle
+     - the write wins, and the draw steps from the written value
+   * - CTRL write whose access phase meets the block's clear of RUN
+     - the clear wins, the other fields of the write are written
    * - stop command while pending
      - start cancelled, plan NOT_SENT, TSU frame refused
    * - stop command before the TX valid instant of the slot
