@@ -91,11 +91,17 @@ Bring-up
 2. Program PAN_ID, SHORT_ADDR, EXT_ADDR, the calibrations below, and
    CSMA. Leave the template, US_TICKS and BYTE_TICKS at their defaults
    unless your network uses another template.
-3. Write the hopping list and HOP_LEN, the link lists of bank 0 of each
+3. Write LFSR_SEED with a nonzero value that is unique to the node, for
+   example bits 15:0 of its EUI-64 XOR bits 31:16, before you set RUN. The
+   LFSR resets to the same value on every node. Without a seed, sibling
+   relays that hear one sync draw the same windows and collide in the same
+   SYNC TX cell on every sequence, and two nodes that collide on a shared
+   cell draw the same backoffs and collide again on every retry.
+4. Write the hopping list and HOP_LEN, the link lists of bank 0 of each
    slotframe, SFn_SIZE, SFn_LINKS and SFn_CTRL.ENABLE.
-4. Write the neighbor table with the short addresses of the neighbors that
+5. Write the neighbor table with the short addresses of the neighbors that
    you exchange unicast frames with, and set VALID.
-5. Join as described below. Once STARTED is raised, queue frames by writing
+6. Join as described below. Once STARTED is raised, queue frames by writing
    a TX buffer and DESCd_QUEUE, free each descriptor after TX_DONE, and
    release each RX buffer after RX_READY.
 
@@ -103,42 +109,60 @@ Joining
 -------
 
 A node can only start its schedule on a network time that is already the
-mesh's, so it first waits for its TSU to lock, and only then takes the ASN.
+mesh's, so it first waits for its TSU to lock as a follower, and only then
+takes the ASN. The TSU must not become root in the meantime. An unsynced
+root-eligible TSU elects itself root after ROOT_TIMEOUT and then sets the
+sync flag on its own time, and a root stays root until it hears a lower ID.
+With L = 16 and K = 2 (see below), hearing two sequences takes 16.5 s on
+average against the default ROOT_TIMEOUT of 5 s, so this would be the usual
+case. The node would then start its schedule on its own time, and if its ID
+is below the mesh root's, the mesh would adopt it as root, every node would
+step, and every schedule would stop with TIME_LOST. Only a node that
+founds the network, and so starts as root, keeps ROOT_ELIGIBLE set while it
+starts.
 
-1. Set CTRL.SCAN with the schedule stopped. The receiver listens on
+1. Clear the TSU's CTRL.ROOT_ELIGIBLE, and keep it clear until STARTED.
+2. Set CTRL.SCAN with the schedule stopped. The receiver listens on
    SCAN_CHANNEL, and every good frame that passes the filter is delivered
-   with SCAN set in its metadata. You may step SCAN_CHANNEL through the
-   hopping list, which helps when some channels are jammed.
-2. Wait for the TSU's LOCK interrupt and for STATUS.SYNC. The TSU locks on
-   the second sync sequence that it accepts. Its relays are refused while
-   the schedule is stopped, and its TX_FAIL interrupts can be ignored
-   then. Release every RX buffer delivered before the lock, because their
-   SFD times are not yet network time.
-3. Take the first Enhanced Beacon delivered after the lock. Its TSCH
+   with SCAN set in its metadata. If the TSU accepts no sync frame for
+   2 × L sync periods, step SCAN_CHANNEL to the next entry of the hopping
+   list. This also helps when some channels are jammed.
+3. Wait for the TSU's LOCK interrupt with its STATUS.ROLE reading follower,
+   and for STATUS.SYNC of this block. The TSU locks on the second sync
+   sequence that it accepts. Its relays are refused while the schedule is
+   stopped, and its TX_FAIL interrupts can be ignored then. Release every
+   RX buffer delivered before the lock, because their SFD times are not yet
+   network time.
+4. Take the first Enhanced Beacon delivered after the lock. Its TSCH
    Synchronization IE gives the ASN a of the slot in which it was sent, and
    its metadata gives its SFD time t. The sender's slot a started at
    s = t − US_TICKS × TS_TX_OFFSET.
-4. Read the TSU's network time NT and pick the smallest k for which
+5. Read the TSU's network time NT and pick the smallest k for which
    s + k × US_TICKS × TS_LENGTH − NT is at least START_LEAD (1,024 ticks)
    plus the time your software needs until its CTRL write, then write
    START_ASN = a + k and START_TIME = s + k × US_TICKS × TS_LENGTH.
-5. For each enabled slotframe, write START_INDEX as the index of the first
+6. For each enabled slotframe, write START_INDEX as the index of the first
    link of the active bank whose timeslot offset is at least
    (a + k) mod SIZE, or the link count if there is none.
-6. Write CTRL with RUN set and SCAN clear. STARTED follows at START_TIME.
+7. Write CTRL with RUN set and SCAN clear. STARTED follows at START_TIME.
    START_LATE means that START_TIME had already come too close, and you
-   repeat from step 4.
+   repeat from step 5. After STARTED, set ROOT_ELIGIBLE again if the node
+   may become root.
 
 Expected join time
 ~~~~~~~~~~~~~~~~~~
 
-A neighbor's sync frames and beacons go out on the channels of the hopping
-list in turn, so a node scanning one channel hears each of them with
-probability 1/L. Let K be the number of synced neighbors in range, each
+The estimate below holds when the size of the slotframe that holds the SYNC
+TX links and the beacon links, and L, are coprime. A link then visits every
+channel of the hopping list in turn, so a node scanning one channel hears
+each sync frame and beacon with probability 1/L. When they share a factor, a
+link visits only some of the channels, a node that scans another channel
+never hears it, and the estimate does not apply (step 2 of the join then
+moves the scan on). Let K be the number of synced neighbors in range, each
 relaying every sync sequence once per SYNC_PERIOD P\ :sub:`s` and sending
-one beacon per beacon period P\ :sub:`b`. Copies of one sequence count
-once, so a sequence is heard with probability q = 1 − (1 − 1/L)\ :sup:`K`,
-while any beacon serves. The expected join time is::
+one beacon per beacon period P\ :sub:`b`. Copies of one sequence count once,
+so a sequence is heard with probability q = 1 − (1 − 1/L)\ :sup:`K`, while
+any beacon serves. The expected join time is::
 
    E[T_join] = 2 P_s / q  +  L P_b / K  +  T_slot  +  t_sw
 
@@ -178,24 +202,31 @@ Sync cells and the TSU's timing
 
 The TSU commits one sync frame at a time and sends nothing else until it
 ends, so its frames must not wait in this block longer than the flood
-allows. The block grants a TSU frame in the (w + 1)th SYNC TX cell after
-the offer, with w drawn in [0, 2\ :sup:`SYNC_BE` − 1], and refuses it after
-SYNC_HOLD_MAX slots without a grant. The TSU then retries after its own
-backoff, up to its own MAX_RETRIES (the TSU's BACKOFF register, not CSMA).
-The bounds below use:
+allows. The block draws a window w in [0, 2\ :sup:`SYNC_BE` − 1] at the
+offer and counts it down in every slot that has a link with the TX and SYNC
+options among its candidates, whichever cell is chosen. It grants the frame
+at the first prefetch after that whose chosen cell is a SYNC TX cell, and
+refuses it after SYNC_HOLD_MAX slots without a grant. The TSU then retries
+after its own backoff, up to its own MAX_RETRIES (the TSU's BACKOFF
+register, not CSMA). The bounds below use:
 
 * T\ :sub:`slot` = US_TICKS × TS_LENGTH ticks,
-* g, the largest number of slots from any slot to the next slot whose cell
-  is a SYNC TX cell on this node (1 if every slot is one),
+* g, the largest number of slots from any slot to the next slot in which a
+  link with the TX and SYNC options comes before every other TX link among
+  the candidates, in the order of the interface specification's "Cell
+  choice" (1 if every slot has one),
 * P = SYNC_PERIOD × 256 ticks and R = ROOT_TIMEOUT × 256 ticks,
 * B = (2\ :sup:`BACKOFF_EXP` − 1) × max(1, BACKOFF_UNIT) ticks, the TSU's
   longest backoff,
 * N\ :sub:`r` = the TSU's MAX_RETRIES.
 
-The k-th prefetch after an offer comes within k × T\ :sub:`slot`, and the
-SYNC TX cells among the planned slots are at most g apart, so the grant
-comes at the latest at prefetch 2\ :sup:`SYNC_BE` × g. The hold count is
-then one less, so the frame is never refused by the hold while
+A waiting frame with w = 0 makes such a link the chosen cell of its slot, so
+g depends only on the schedule. The k-th prefetch after an offer comes
+within k × T\ :sub:`slot`. The slots that count w down and the slots that
+can grant the frame are both at most g apart, so w reaches 0 by prefetch
+(2\ :sup:`SYNC_BE` − 1) × g and the grant comes at the latest at prefetch
+2\ :sup:`SYNC_BE` × g. The hold count is then one less, so the frame is
+never refused by the hold while
 
 ::
 
@@ -222,19 +253,20 @@ apart when m sequences in a row are lost. The follower keeps its root while
    R > (m + 1) × P + D × (A + B)                  (3)
 
 At the defaults (T\ :sub:`slot` = 10 ms, SYNC_BE = 2, SYNC_HOLD_MAX = 64,
-P = 1 s, R = 5 s, N\ :sub:`r` = 3, B = 15 × 80 ticks = 15 us) and a SYNC TX
-cell in every fourth slot (g = 4), bound (1) reads 16 ≤ 64, W is 170 ms, so
-bound (2) holds, and A + B is about 0.68 s. Bound (3) with m = 1 gives
-2 s + D × 0.68 s < 5 s, so the mesh may be four hops deep. The largest g that
-bound (1) allows at the defaults is 16, and then A + B is about 2.6 s, which
-leaves one hop. Keep SYNC TX cells dense, so that g is small.
+P = 1 s, R = 5 s, N\ :sub:`r` = 3, B = 15 × 80 ticks = 15 us) and a TX and
+SYNC link ahead of every other TX link in every fourth slot (g = 4), bound
+(1) reads 16 ≤ 64, W is 170 ms, so bound (2) holds, and A + B is about
+0.68 s. Bound (3) with m = 1 gives 2 s + D × 0.68 s < 5 s, so the mesh may
+be four hops deep. The largest g that bound (1) allows at the defaults is
+16, and then A + B is about 2.6 s, which leaves one hop. Keep such links
+dense, so that g is small.
 
-When a schedule has no SYNC TX cell at all, each attempt is refused after
-SYNC_HOLD_MAX slots, so the TSU is held for at most
+When a schedule has no link with the TX and SYNC options at all, each
+attempt is refused after SYNC_HOLD_MAX slots, so the TSU is held for at most
 (N\ :sub:`r` + 1) × SYNC_HOLD_MAX × T\ :sub:`slot` + N\ :sub:`r` × B (2.56 s
 at the defaults) before it drops the frame with TX_FAIL. While the schedule
-is stopped the refusals come at once, and the TSU drops the frame within
-its backoffs.
+is stopped the refusals come at once, and the TSU drops the frame within its
+backoffs.
 
 Host constraints
 ----------------
@@ -265,7 +297,8 @@ figures to within 0.5 %.
      - the same for the RX instant
    * - US_TICKS × TS_TX_ACK_DELAY ≥ TX_LEAD + 64 + d ticks, d being the
        radio's delay from the nominal end of a frame to its last byte
-     - the ACK decision is ready 64 cycles after the last byte
+     - the Enhanced ACK is ready at most 28 cycles after the last byte (3 to
+       see the frame's end and 25 to prepare the ACK)
    * - US_TICKS × TS_RX_ACK_DELAY ≥ 64 ticks
      - the ACK window instant is computed after the frame ends
    * - US_TICKS × (TS_TX_OFFSET + TS_RX_ACK_DELAY + TS_ACK_WAIT + TS_MAX_ACK)
@@ -274,15 +307,21 @@ figures to within 0.5 %.
    * - US_TICKS × (TS_RX_OFFSET + TS_RX_WAIT + TS_TX_ACK_DELAY)
        + 146 × BYTE_TICKS ≤ US_TICKS × TS_LENGTH
      - the ACK of the latest maximum frame ends within the slot
+   * - US_TICKS × TS_MAX_TX ≥ 128 × BYTE_TICKS + d ticks
+     - the RX limit must not cut a maximum frame (PHR length 127) before
+       its last byte
+   * - US_TICKS × TS_MAX_ACK ≥ 18 × BYTE_TICKS + d ticks
+     - the ACK limit must not cut an Enhanced ACK with an extended
+       destination (PHR length 17) before its last byte
    * - BYTE_TICKS at least the radio's byte interval in ticks
      - the nominal frame end must not come before the last byte by more
        than d allows
 
 The default template meets every line at US_TICKS = 80 and BYTE_TICKS =
-2,560 with the leads and d up to 30,000 ticks each, and at US_TICKS = 1 and
-BYTE_TICKS up to 8 with the leads and d up to 400 ticks each. For short
-test slots keep the template and set US_TICKS = 1, which gives slots of
-10,000 ticks.
+2,560 with the leads up to 30,000 ticks and d up to 12,800 ticks, and at
+US_TICKS = 1 and BYTE_TICKS up to 8 with the leads and d up to 400 ticks
+each. For short test slots keep the template and set US_TICKS = 1, which
+gives slots of 10,000 ticks.
 
 Changing a running schedule
 ---------------------------
@@ -297,5 +336,13 @@ against the counter of that slot. Read ASN_LO as a, and write START_INDEX
 for the counter (a + 2) mod SIZE. A write lands a slot later only if a slot
 boundary passes between your read and your write. The same index also
 serves the counter of slot a + 3 when no link of the bank has the timeslot
-offset (a + 2) mod SIZE, so choose such a moment, or read ASN_LO again
-after the write and, on SCHED_ERROR, enable the slotframe again.
+offset (a + 2) mod SIZE and (a + 2) mod SIZE is not SIZE − 1, because at
+the wrap the counter of slot a + 3 is 0 and needs index 0. Choose such a
+moment, or read ASN_LO again after the write and, on SCHED_ERROR, write
+START_INDEX again and enable the slotframe again.
+
+SCHED_ERROR leaves SFn_CTRL.ENABLE set, so after it any SFn_CTRL write with
+ENABLE = 1, a read-modify-write of SWAP included, restarts the slotframe
+two slots later with the START_INDEX then written. An enable is also
+repeated by such a write before SF_ACTIVE has risen, so request SWAP only
+once SF_ACTIVE reads 1.
