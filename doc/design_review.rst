@@ -569,9 +569,10 @@ departures from the architecture.
        then on the shared link has no frame, ranks below the RX link, is
        never the chosen cell, and the window stays 12. The descriptor
        waits forever, with no timeout.
-     - Count the window of every served neighbor at each prefetch whose
-       slot has a candidate link with TX and SHARED that serves it,
-       whichever cell is chosen, as the standard counts shared links.
+     - At the prefetch of slot N every candidate link of slot N + 1 with the
+       TX and SHARED options, in either slotframe, decrements the nonzero
+       window of each served index that has a QUEUED descriptor, once per
+       index and slot, whichever cell is chosen.
      - to be assigned
    * - TR2
      - medium
@@ -583,9 +584,10 @@ departures from the architecture.
        attempt is refused after 64 slots and the sequence is dropped. The
        integration guide defines g on chosen cells, which depend on w, so
        bound (1) cannot be evaluated from the schedule.
-     - Count w down at each prefetch whose slot has a candidate link with
-       TX and SYNC. Define g as the largest gap between slots that have
-       such a link.
+     - w counts down at the prefetch of every slot whose candidates include a
+       TX and SYNC link, whichever cell is chosen, and the frame is granted
+       when w is 0 at the start of P and the chosen cell is a SYNC TX cell.
+       The guide defines g from the schedule alone, and bound (1) stands.
      - to be assigned
    * - TR3
      - high
@@ -598,9 +600,9 @@ departures from the architecture.
        equal (0, 0, 2), so they collide on every sequence. Two nodes that
        collide on a shared cell likewise draw the same windows and collide
        again on every retry.
-     - Add a writable LFSR seed (nonzero, loaded on write), and have the
-       integration guide write a node-unique value at bring-up, for
-       example from EXT_ADDR. The model stays deterministic.
+     - LFSR_SEED at 0x168 loads the LFSR on a write (0 loads 0xACE1) and
+       reads its state, and the write wins over a draw in its cycle. The
+       guide has you write a node-unique nonzero seed before RUN.
      - to be assigned
    * - TR4
      - medium
@@ -613,9 +615,9 @@ departures from the architecture.
        window or after rx_on fell. The architecture applies the test to
        every frame that needs an ACK, so this is a departure, and it
        breaks the architecture's duplicate rejection.
-     - Apply the duplicate test and the record update to every frame that
-       needs an ACK, whether or not one is sent. A duplicate without an
-       ACK is dropped and raises nothing.
+     - The ACK decision, with the duplicate test, the delivery and the
+       record, is taken for every frame that needs an ACK, whether or not
+       the ACK goes on air.
      - to be assigned
    * - TR5
      - medium
@@ -625,7 +627,7 @@ departures from the architecture.
        field takes 0, and the check fails on link 0 (offset 0 below 50),
        so the slotframe cannot start, be enabled or be resized at any
        counter above 31.
-     - Widen START_INDEX to 6 bits (21:16) in the specification and the
+     - START_INDEX is SFn_LINKS[21:16], 0 to 32, in the specification and the
        header.
      - to be assigned
    * - TR6
@@ -638,9 +640,10 @@ departures from the architecture.
        own time. If its ID is below the mesh root's, the mesh adopts it
        once its syncs are heard, every node steps, and every schedule stops
        with TIME_LOST.
-     - In the join procedure, keep the TSU from electing itself root until
-       the schedule has started, and take the beacon only when the TSU is
-       locked as a follower.
+     - The join clears the TSU's ROOT_ELIGIBLE until STARTED and waits for a
+       lock with ROLE follower. Waiting for the lock alone is not enough,
+       because a node that has become root stays root unless it hears a
+       lower ID.
      - to be assigned
    * - TR7
      - medium
@@ -652,9 +655,9 @@ departures from the architecture.
        retried in the next slot) or after it (its neighbor offers
        nothing). A FREE reaching the queue 3 cycles after an ACK_OK event
        may be accepted or refused. The model cannot predict either.
-     - Give each outcome and the delivery an exact latency in cycles, or
-       state in "Requests that meet" that either order is allowed in that
-       window and the model accepts both.
+     - Each outcome, the delivery (E + 19), RX_DROP and RX_OVERFLOW
+       (E + 3), the Enhanced ACK's valid and the IRQ bits now have an exact
+       cycle rule, so their order against P and host commands is fixed.
      - to be assigned
    * - TR8
      - medium
@@ -667,10 +670,10 @@ departures from the architecture.
        cycles. With a TX frame taken at one byte per cycle at the same time
        (a frame cut at the slot end is still delivered), TX can miss its
        next word, although valid may never fall before the last byte.
-     - State the engine access rule, for example one cycle in four
-       reserved for the host, metadata words written only in cycles with
-       no RX data word due, and the TX word buffer depth that makes TX
-       tolerate the worst RX burst.
+     - The packet RAM section states the rule: each engine holds its request
+       until granted and makes none in the three cycles after its grant,
+       with priority RX, TX, scheduler, host, so a host access waits at most
+       four cycles.
      - to be assigned
    * - TR9
      - medium
@@ -680,9 +683,9 @@ departures from the architecture.
        comes at t + 2, before X is delivered (up to t + 16). Buffer 0's
        RX_FULL bit is still clear and NEXT is still 0, so Y can reserve
        buffer 0 and overwrite X, which is then delivered with Y's bytes.
-     - State that a buffer is free only when its RX_FULL bit is clear and
-       no frame holds its reservation, and that the reservation order
-       starts after the last reserved buffer.
+     - A buffer is free when its RX_FULL bit is clear and no frame still
+       being written or decided holds it, and a PHR while the writer is busy
+       gets no buffer, so a reserved buffer never goes to a second frame.
      - to be assigned
    * - TR10
      - low
@@ -691,9 +694,9 @@ departures from the architecture.
        With d = 30,000 the last byte of a 127-byte frame comes at SFD +
        357,680 ticks, but the RX limit drops rx_on at SFD + 340,480, so the
        frame is cut and gets no ACK.
-     - Add US_TICKS × TS_MAX_TX ≥ 128 × BYTE_TICKS + d and US_TICKS ×
-       TS_MAX_ACK ≥ 18 × BYTE_TICKS + d, and lower the default
-       template's d to 12,800 ticks in the guide.
+     - The guide adds US_TICKS × TS_MAX_TX ≥ 128 × BYTE_TICKS + d and
+       US_TICKS × TS_MAX_ACK ≥ 18 × BYTE_TICKS + d, and gives the default
+       template's d as at most 12,800 ticks.
      - to be assigned
    * - TR11
      - low
@@ -702,8 +705,9 @@ departures from the architecture.
        channel offset 0, every sync and beacon of that cell goes on
        HOP_LIST[0]. A node that scans another channel never hears one, and
        one that scans HOP_LIST[0] hears every copy.
-     - State that the formula needs SIZE and L coprime, and advise stepping
-       SCAN_CHANNEL after 2 × L × SYNC_PERIOD without a sync.
+     - The join-time estimate is stated for a slotframe size and L that are
+       coprime, and the join steps SCAN_CHANNEL after 2 × L sync periods
+       without a sync.
      - to be assigned
    * - TR12
      - low
@@ -713,7 +717,8 @@ departures from the architecture.
        is 9, so the index is 2 (the count). If the write lands in slot
        a + 1, counter 0 needs index 0, link 1 (offset 5) is not below 0,
        and SCHED_ERROR follows.
-     - Add the condition that (a + 2) mod SIZE is not SIZE − 1.
+     - The guide's slot a + 3 rule now also needs (a + 2) mod SIZE to differ
+       from SIZE − 1.
      - to be assigned
    * - TR13
      - low
@@ -725,8 +730,10 @@ departures from the architecture.
        against "never restarts a walker". If SF_ACTIVE rises only at
        A + 2, a SWAP read-modify-write in slot A + 1 is a second enable,
        and its check for counter A + 3 fails when a link has offset A + 2.
-     - State that SCHED_ERROR clears ENABLE, and that SF_ACTIVE follows a
-       written ENABLE from the write.
+     - After SCHED_ERROR, which leaves ENABLE set, any SFn_CTRL write with
+       ENABLE = 1, a SWAP read-modify-write included, restarts the walker at
+       A + 2, as intended. SF_ACTIVE follows at the walk for A + 2, and a
+       later change before then replaces the earlier one.
      - to be assigned
    * - TR14
      - low
@@ -735,8 +742,9 @@ departures from the architecture.
        clears RUN in the cycle of the write's access phase, and the write
        sets RUN back to 1 although nothing runs. A later RUN = 1 write is
        then no start command.
-     - State that the block's clear of RUN wins over a write in the same
-       cycle, and that the write sets only the other fields then.
+     - When the block clears RUN in the access phase cycle of a CTRL write,
+       the clear wins, the write's RUN bit is lost and its other bits are
+       written.
      - to be assigned
    * - TR15
      - low
@@ -747,9 +755,10 @@ departures from the architecture.
        draw after a join during which the TSU offered relays, what a write
        of NBR_ANY does, and writes of SFn_SIZE, ENABLE or HOP_LEN while the
        start is pending ("not specified").
-     - Use h ≥ SYNC_HOLD_MAX. State that every offer steps the LFSR, that
-       an NBR_ANY write sets BE to MIN_BE and WINDOW to 0, and that a
-       change while pending takes effect with A = START_ASN.
+     - SYNC_HOLD_MAX = 0 refuses a frame at the first prefetch after its
+       offer that does not grant it, every offer steps the LFSR, an NBR_ANY
+       write is ignored, and writes of SFn_SIZE, ENABLE or HOP_LEN while
+       pending are forbidden to you, with an unspecified result.
      - to be assigned
    * - TR16
      - low
@@ -758,8 +767,8 @@ departures from the architecture.
        an RX cell needs an ACK, gets one, and is delivered by step 4,
        although the filter rejects it. A frame to extended address 0 does
        the same while EXT_ADDR is at reset.
-     - Require that the frame passes the filter, and let SHORT_ADDR 0xFFFE
-       and 0xFFFF match nothing in the ACK decision.
+     - The ACK decision uses the filter's destination rule, so SHORT_ADDR
+       0xFFFE and 0xFFFF never make a frame unicast to this node.
      - to be assigned
    * - TR17
      - low
@@ -768,7 +777,8 @@ departures from the architecture.
        against the byte in the buffer or the byte sent. With ASN_OFFSET 1
        and AR set, the receiver echoes ASN byte 1, and a match against the
        buffer gives NO_ACK on every attempt.
-     - Refuse ASN_OFFSET 1 and 2 with DESC_REFUSED.
+     - A QUEUE with ASN_OFFSET 1 or 2 is refused with DESC_REFUSED, because
+       bytes 0 to 2 hold the frame control and the DSN.
      - to be assigned
    * - TR18
      - low
@@ -776,8 +786,9 @@ departures from the architecture.
        (0x068), while TS_CCA_OFFSET is at CTY_TSCH_TS_CCA_OFFSET_OFFSET
        (0x064). Software that writes the CCA offset through the first name
        writes TS_CCA. Neither register has an effect on the block.
-     - Name the template addresses so that no name is a prefix of another,
-       for example CTY_TSCH_TS_CCA_LEN_OFFSET for TS_CCA.
+     - Template addresses end in _REG in the header (CTY_TSCH_TS_CCA_OFFSET_REG
+       and CTY_TSCH_TS_CCA_REG), and the interface specification states the
+       naming.
      - to be assigned
    * - TR19
      - low
@@ -785,7 +796,8 @@ departures from the architecture.
        SYNC TX cells. It keeps every requirement, and it bounds the wait of
        a TSU frame in a schedule without SYNC TX cells, which the
        architecture's rule does not.
-     - Record the departure in the architecture.
+     - Departure kept: it keeps every requirement, and it also bounds the
+       wait of a TSU frame when the schedule has no SYNC TX cell.
      - to be assigned
    * - TR20
      - low
@@ -793,8 +805,9 @@ departures from the architecture.
        SCHED_ERROR, where the architecture takes every link of the offset.
        It keeps every requirement, but three links at one timeslot (TX to
        two neighbors and RX) must be split over both slotframes.
-     - Record the departure in the architecture and in the integration
-       guide.
+     - Departure kept: it keeps every requirement, because two links per
+       slotframe and timeslot still allow three or four cells in one slot
+       over both slotframes.
      - to be assigned
    * - TR21
      - low
@@ -802,5 +815,7 @@ departures from the architecture.
        end, so a frame whose valid has not risen is still sent with its
        ACK window, where the architecture only lets a frame on air finish.
        It keeps every requirement.
-     - Record the departure in the architecture.
+     - Departure kept: it keeps every requirement, because a frame planned
+       before the stop finishes its slot as planned and no later slot
+       starts.
      - to be assigned
