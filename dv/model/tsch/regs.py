@@ -66,7 +66,7 @@ def _registers():
         regs += [
             Register(f"SF{f}_SIZE", base, 1, 0xFFFF, command=True),
             Register(f"SF{f}_CTRL", base + 4, 0, 0x1, command=True),
-            Register(f"SF{f}_LINKS", base + 8, 0, 0x001F3F3F),
+            Register(f"SF{f}_LINKS", base + 8, 0, 0x003F3F3F),
         ]
     for d in range(4):
         regs += [
@@ -78,6 +78,7 @@ def _registers():
     regs += [
         Register("NBR_ANY", 0x160, 0x00020000),
         Register("RX_FULL", 0x164, 0, w1c=0x7F),
+        Register("LFSR_SEED", 0x168, 0xACE1, 0xFFFF, command=True),
     ]
     return {reg.name: reg for reg in regs}
 
@@ -174,7 +175,7 @@ def check_header(path=HEADER):
         if re.match(r"(SF1_|DESC[1-3]_|NBR[1-7]$)", reg.name):
             continue
         base = names.get(reg.name, reg.name)
-        offset = header.get(f"CTY_TSCH_{base}_OFFSET")
+        offset = header.get(f"CTY_TSCH_{base}_REG" if base.startswith("TS_") else f"CTY_TSCH_{base}_OFFSET")
         reset = header.get(f"CTY_TSCH_{base}_RESET")
         if base in names.values():
             offset = reg.offset if offset is None else offset
