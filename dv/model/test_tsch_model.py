@@ -70,7 +70,7 @@ def test_header_agrees_with_the_specification():
 
 def test_register_space():
     assert listed(0x000) and listed(0x090) and not listed(0x094) and not listed(0x0AC)
-    assert listed(0x11C) and not listed(0x120) and listed(0x164) and not listed(0x168)
+    assert listed(0x11C) and not listed(0x120) and listed(0x168) and not listed(0x16C)
     assert listed(0x800) and listed(0xFFC)
     assert REGISTERS["CSMA"].reset == 0x00402371
 
