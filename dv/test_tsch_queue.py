@@ -29,3 +29,10 @@ def harness():
 @pytest.mark.parametrize("testcase", runner.cocotb_tests(DV / "tests" / f"{MODULE}.py"))
 def test_tsch_queue(harness, testcase):
     runner.run_case(harness, MODULE, testcase, BUILD, toplevel="cty_tsch_tb_top")
+
+
+@pytest.mark.parametrize("seed", [2, 3])
+def test_tsch_queue_random(harness, seed):
+    """Random lossy traffic with other seeds."""
+    runner.run_case(harness, MODULE, "test_random_lossy_traffic", BUILD, toplevel="cty_tsch_tb_top",
+                    seed=seed, run_name=f"test_random_lossy_traffic_seed{seed}")

@@ -60,8 +60,8 @@ CHECK = 6000
 STATE_NAMES = {FREE: "FREE", QUEUED: "QUEUED", LOCKED: "LOCKED", DONE: "DONE"}
 
 
-def template():
-    tmpl = short_template(tx_lead=RADIO_LEAD + 2, tx_lead_cca=RADIO_LEAD_CCA + 2, rx_latency=RX_LATENCY)
+def template(lead=RADIO_LEAD, lead_cca=RADIO_LEAD_CCA, **changes):
+    tmpl = short_template(tx_lead=lead + 2, tx_lead_cca=lead_cca + 2, rx_latency=RX_LATENCY, **changes)
     problems = tmpl.host_constraints(radio_delay=RX_LATENCY + 2)
     assert not problems, f"template breaks {problems}"
     return tmpl
@@ -140,15 +140,15 @@ class Net:
         return min(later, key=lambda f: f.sfd_fs) if later else None
 
 
-async def make_net(dut, seed, nodes=2, ppm=None, csma=None, hops=(4,)):
+async def make_net(dut, seed, nodes=2, ppm=None, csma=None, hops=(4,), tmpl=None):
     rng = random.Random(seed)
     ppm = ppm if ppm is not None else [rng.uniform(-200, 200) for _ in range(nodes)]
     env = TschEnv(dut, nodes=nodes, ppm=ppm, seed=seed)
+    tmpl = tmpl or template()
     for node in env.nodes:
-        node.radio.lead, node.radio.lead_cca = RADIO_LEAD, RADIO_LEAD_CCA
+        node.radio.lead, node.radio.lead_cca = tmpl.tx_lead - 2, tmpl.tx_lead_cca - 2
         node.rx_latency_true = RX_LATENCY
     await env.start()
-    tmpl = template()
     for node in env.nodes:
         node.radio.byte_periods = tmpl.byte_ticks
         await node.setup(tmpl, csma=csma, pan_id=PAN, short_addr=ADDR[node.index])
@@ -227,25 +227,22 @@ class RxSide:
         return result, buffer
 
 
-# Unicast with AR: ACK_OK, SFD instants and time corrections at +-200 ppm
-@cocotb.test(**TIMEOUT)
-async def test_unicast_ack_timing(dut):
-    net = await make_net(dut, 21, ppm=[+200, -200], hops=(4, 9, 13))
-    tmpl = net.tmpl
-    rng = random.Random(21)
+async def unicast_timing(dut, seed, tmpl, lengths, start_asn):
+    """Frames with AR both ways between nodes at +200 and -200 ppm; checks instants, ACKs and corrections."""
+    net = await make_net(dut, seed, ppm=[+200, -200], hops=(4, 9, 13), tmpl=tmpl)
+    rng = random.Random(seed)
     node0, node1 = net.nodes
     await node0.set_slotframe(0, 2, [Link(0, tx=True, neighbor=0), Link(1, rx=True)], start_index=1)
     await node1.set_slotframe(0, 2, [Link(0, rx=True), Link(1, tx=True, neighbor=0)], start_index=1)
     bodies = {}
-    lengths = [125, 20, 64]
     for node in net.nodes:
         other = 1 - node.index
         for d, length in enumerate(lengths):
             body = data_body(0x10 * (node.index + 1) + d, ADDR[node.index], ADDR[other], length, rng)
             bodies[(node.index, d)] = body
             await queue_frame(node, d, body, 0)
-    await net.start(0x2001)
-    await net.wait_slot(0x2001 + 2 * len(lengths) + 1)
+    await net.start(start_asn, lead=6000 + tmpl.us_ticks * 200)
+    await net.wait_slot(start_asn + 2 * len(lengths) - 1, tmpl.us_ticks * 6000)
 
     worst = {"tx": 0, "ack": 0, "correction": 0}
     for (tx, d), body in sorted(bodies.items()):
@@ -285,10 +282,23 @@ async def test_unicast_ack_timing(dut):
                   worst["correction"])
     assert worst["tx"] <= ONE_US and worst["ack"] <= ONE_US and worst["correction"] <= ONE_US
     for node in net.nodes:
-        assert await node.read("RX_FULL") == 0b111
+        assert await node.read("RX_FULL") == (1 << len(lengths)) - 1
         status = await node.irq_status()
         assert status == irq_mask("STARTED", "TX_DONE", "RX_READY"), f"node {node.index} IRQ_STATUS {status:#x}"
     net.env.check_clean()
+
+
+# Unicast with AR: ACK_OK, SFD instants and time corrections at +-200 ppm
+@cocotb.test(**TIMEOUT)
+async def test_unicast_ack_timing(dut):
+    await unicast_timing(dut, 21, template(), [125, 20, 64], 0x2001)
+
+
+# The same with a radio lead of 38,400 ticks counted on each node's own clock
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_unicast_long_lead(dut):
+    tmpl = template(lead=38_400, lead_cca=38_500, us_ticks=40, byte_ticks=320)
+    await unicast_timing(dut, 40, tmpl, [125], 0x3001)
 
 
 # Frames without AR and broadcast on a shared cell
@@ -749,6 +759,9 @@ async def test_slot_cut_not_sent(dut):
     stall_from = (net.slot_start(start_asn) + net.tmpl.tx_offset + 150 - node0.offset) * TICK_FS
     stall_to = (net.slot_start(start_asn + 1) + 300 - node0.offset) * TICK_FS
     node0.radio.stall = lambda edge: stall_from <= node0.edge_time(edge) < stall_to
+    await net.wait_slot(start_asn, net.tmpl.slot_ticks - 60)
+    planned = await desc_status(node0, 1)
+    expect_status(planned, LOCKED, what="descriptor 1 planned while descriptor 0 is held on air")
     await net.wait_slot(start_asn + 1)
     statuses = [await desc_status(node0, d) for d in range(2)]
     dut._log.info("after the held frame and the slot it overran: %s", statuses)
@@ -948,7 +961,7 @@ async def test_prefetch_neighbor_write(dut):
     net.env.check_clean()
 
 
-async def offer_in_cycle(net, node, cycle, body):
+def offer_in_cycle(net, node, cycle, body):
     """Offer a TSU frame whose first valid cycle ends at edge cycle; returns a dict that gets the offer."""
     holder = {}
     data = air_bytes(with_fcs(body))
@@ -1161,7 +1174,7 @@ async def test_fcs_failure(dut):
 # Random traffic over a lossy link, every slot checked against the model
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_random_lossy_traffic(dut):
-    seed = 39
+    seed = 38 + cocotb.RANDOM_SEED
     rng = random.Random(seed)
     csma = Csma(min_be=1, max_be=3, max_retries=3)
     net = await make_net(dut, seed, csma=csma_word(1, 3, 3), hops=(3, 8, 12, 15))
@@ -1257,6 +1270,11 @@ async def test_random_lossy_traffic(dut):
     dut._log.info("stopped at ASN %#x: %s", asn, outcomes)
     assert all(desc.state == FREE for desc in model.descriptors), "frames left after the last slot"
     assert sorted(held.get("order", [])) == sorted(delivered), "delivered frames differ from the model"
-    assert len(set(delivered)) == len(delivered), "a frame was delivered twice"
+    # one DSN record per sender: a retry is delivered again only after another frame of that sender
+    for first, frame in enumerate(delivered):
+        again = [index for index in range(first + 1, len(delivered)) if delivered[index] == frame]
+        if again:
+            assert any(delivered[index] != frame for index in range(first + 1, again[0])), \
+                "a retry was delivered twice with no other frame in between"
     assert outcomes["ACK_OK"] and outcomes["NO_ACK"]
     net.env.check_clean()
