@@ -14,6 +14,7 @@ Radio(node)
     the CCA decision. start_delay: periods from the rise to tx_start.
     byte_periods: air time of one byte in the node's periods.
     busy_next(count): the next count CCAs find the channel busy.
+    stall: None, or stall(edge) true to hold ready low in that cycle.
     attempts: list of TxAttempt. errors: protocol errors seen.
 Air
     frames: every AirFrame that went on air. loss[(a, b)]: probability;
@@ -92,6 +93,7 @@ class Radio:
         self.start_delay = 40
         self.byte_periods = 8
         self.busy_count = 0
+        self.stall = None
         self.attempts = []
         self.errors = []
         self.attempt = None
@@ -129,6 +131,8 @@ class Radio:
                 due = frame.sfd_fs + (attempt.bytes_taken * self.byte_periods - 2) * self.node.tick_fs
                 complete = frame.data and len(frame.data) == 1 + frame.length
                 ready = int(not complete and self.node.edge_time(edge) >= due)
+                if ready and self.stall is not None and self.stall(edge):
+                    ready = 0
         dut, i = self.node.dut, self.node.index
         if (ready, start, abort) != self.driven:
             dut.radio_tsch_tx_ready[i].value = ready
