@@ -41,12 +41,17 @@ test:
 	@mkdir -p $(BUILD)
 	$(PYTHON) -m pytest dv -n $(JOBS) -p no:cacheprovider --junitxml=$(BUILD)/test-results.xml -q -rfEx
 
-# Merge line, branch and cover point coverage of the whole suite in its own build
+# Run the whole suite once in its own build with coverage and every checker,
+# then merge line, branch and cover point coverage. The test results and the
+# pytest status are kept beside the report for CI.
 coverage:
 	rm -rf $(BUILD)/coverage
+	@mkdir -p $(BUILD)/coverage
 	CTY_COVERAGE=1 CTY_BUILD_ROOT=$(abspath $(BUILD)/coverage) \
-	  $(PYTHON) -m pytest dv -n $(JOBS) -p no:cacheprovider -q -rfEx; \
-	tests=$$?; $(PYTHON) scripts/coverage.py $(BUILD)/coverage && exit $$tests
+	  $(PYTHON) -m pytest dv -n $(JOBS) -p no:cacheprovider -q -rfEx \
+	  --junitxml=$(BUILD)/coverage/test-results.xml; \
+	tests=$$?; echo $$tests > $(BUILD)/coverage/test-status; \
+	$(PYTHON) scripts/coverage.py $(BUILD)/coverage && exit $$tests
 
 model:
 	bash model/run.sh

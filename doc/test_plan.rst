@@ -496,14 +496,15 @@ stamp queue (at most two pending RX and one pending TX entry, no pending
 entry lost), network time monotonic while locked, no stale-root point in
 the regression table, at most one committed relay per root and sequence,
 the relay memory against its own model in the checker (cleared by the
-fourth refusal in a row within one epoch, with cover points c_memory_cleared
-and c_count_restarted, and the count itself in a_refusal_count), the fit arriving at least 200 cycles before its apply instant, the APB
-protocol, and the TSCH time port in cty_tsu_chk (network time equal to
-the register of the same cycle and advancing by at most two ticks except
-after a step strobe, the step only after an unlocked cycle and one cycle
-long, the sync flag one cycle behind IN_SYNC or the root role, the
-sync-frame strobe one cycle after a good sync verdict, all four quiet in
-reset).
+fourth refusal in a row within one epoch, with cover points
+c_memory_cleared and c_count_restarted, and the count itself in
+a_refusal_count), the fit arriving at least 200 cycles before its apply
+instant, the APB protocol, and the TSCH time port in cty_tsu_chk (network
+time equal to the register of the same cycle and advancing by at most two
+ticks except after a step strobe, the step only after an unlocked cycle and
+one cycle long, the sync flag one cycle behind IN_SYNC or the root role,
+the sync-frame strobe one cycle after a good sync verdict, all four quiet
+in reset).
 
 Formal
 ------
@@ -567,11 +568,12 @@ every simulation.
        retries of that frame after a CCA abort; the relay memory and its
        refusal count equal a model of the rule of the interface
        specification, so the memory is cleared exactly at the fourth
-       refusal in a row within one epoch; a point follows a taken sync in the next cycle and
-       carries the epoch of that sync and the current epoch
+       refusal in a row within one epoch; a point follows a taken sync in
+       the next cycle and carries the epoch of that sync and the current
+       epoch
      - smtbmc yices
      - unbounded (k-induction, 4 steps)
-     - 3 s
+     - 2 s
 
 The run times are those printed by ``make formal`` on the shared build
 machine. The concurrent forms are, in cty_regs_chk, a_pready_reset,

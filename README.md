@@ -120,8 +120,9 @@ the receiver's clock edge and phase word, on a fixed seed. The accuracy
 figures come from one run of each test. The per-unit cell counts come from
 synthesizing each unit alone and add up to more than the whole block.
 The Murphi message model last passed with three nodes, 3-bit sequences
-and two syncs per run (717,483 states, and 1,165,126 with late copies). No layout figure is given in the table, because `make pnr` has not
-finished detailed routing (see the known issues).
+and two syncs per run (717,483 states, and 1,165,126 with late copies). No
+layout figure is given in the table, because `make pnr` has not finished
+detailed routing (see the known issues).
 
 ## Known issues
 
