@@ -107,7 +107,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | single hop, mean signed error, exact and noisy | under 3 ns in magnitude | 0.002 ns, −0.38 ns | `make test` |
 | four-hop chain, error at hop four, exact and noisy | under 60 ns | 1.79 ns, 7.0 ns (13.2 ns largest) | `make test` (test_four_hop_chain) |
 | pulse outputs of root and follower, exact and noisy | within one tick (12.5 ns) | 0.43 ns, 12.9 ns (known issue) | `make test` (test_single_hop_accuracy) |
-| line and branch coverage of the RTL | at least 90% each | 99.3% of lines, 99.5% of branches, every cover point hit | `make coverage` |
+| line and branch coverage of the RTL | at least 90% each | 100% of lines (423) and of branches (382), every cover point hit | `make coverage` |
 | formal proofs | every proof passes | 5 of 5, unbounded (k-induction or PDR) | `make formal` |
 | mutants | every one killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor | `make mutants` |
 | register-group views | equal | equal over three seeds of 20,000 cycles | `make gates` |
