@@ -1,0 +1,1145 @@
+"""Top-level cocotb tests of the TSCH schedule, start, scan, TSU frames and reset."""
+
+import os
+import random
+
+import cocotb
+
+from dv.model.tsch.frames import BEACON, DATA, build_frame, host_air_bytes
+from dv.model.tsch.queue import NOT_SENT, SENT, Lfsr, TsuFrame, TxQueue, choose_cell, prefetch
+from dv.model.tsch.regs import (
+    DONE,
+    LOCKED,
+    OK,
+    QUEUED,
+    REGISTERS,
+    START_LEAD,
+    csma_word,
+    hop_words,
+    irq_mask,
+    links_word,
+    queue_word,
+)
+from dv.model.tsch.schedule import NT_MASK, Link, Slotframes, Walker, channel_of, signed48
+from dv.tb.tsch_env import now_fs
+from dv.tb.tsch_radio import TICK_FS
+from test_tsch_cases import (
+    ADDR,
+    PAN,
+    RX_LATENCY,
+    EdgeLog,
+    configure,
+    first_cycle_reached,
+    start_at_lead,
+    start_env,
+    template,
+)
+
+TIMEOUT = {"timeout_time": 60, "timeout_unit": "ms"}
+HOST_OFFSET = 3600
+NEIGHBORS = list(range(8)) + [15]
+FREE_COMMAND = 1 << 31
+
+
+# Helpers
+def rise_edge(node, instant):
+    """Edge that ends the first cycle of an output that instant controls."""
+    return first_cycle_reached(node, instant) + 2
+
+
+def prefetch_cycle(node, tmpl, begin_next):
+    """Edge that ends the prefetch cycle P that plans the slot starting at begin_next."""
+    return first_cycle_reached(node, (begin_next - tmpl.us_ticks * tmpl.prefetch) & NT_MASK) + 1
+
+
+def start_index(links, counter):
+    for index, link in enumerate(links):
+        if link.timeslot >= counter:
+            return index
+    return len(links)
+
+
+def random_links(rng, size, hop_len, options):
+    links = []
+    for offset in range(size):
+        for _ in range(rng.choice([0, 0, 1, 1, 1, 2])):
+            kind = rng.choice(options)
+            links.append(Link(offset, rng.randrange(hop_len), tx="tx" in kind, rx="rx" in kind,
+                              shared="shared" in kind, sync="sync" in kind, neighbor=rng.choice(NEIGHBORS)))
+    return links
+
+
+def status_irqs(status):
+    from dv.model.tsch.regs import IRQ
+    return [name for name, bit in IRQ.items() if status >> bit & 1]
+
+
+async def stop_schedule(node, tmpl):
+    """Clear RUN and wait for STATUS.RUNNING and PENDING to fall."""
+    await node.write("RUN", 0)
+    for _ in range(tmpl.slot_ticks // 16 + 200):
+        if await node.read("STATUS") & 3 == 0:
+            return
+        await node.cycles(16)
+    raise AssertionError(f"node {node.index}: schedule still running a slot after the stop")
+
+
+class SlotRunner:
+    """Runs a node's schedule slot by slot in step with the model and collects the expected events.
+
+    The model plans each slot from the queue as it stands after the host
+    actions of the slot before. Host actions run at slot start + HOST_OFFSET
+    ticks, after any frame of the slot and well before its prefetch.
+    """
+
+    def __init__(self, node, tmpl, frames, queue, start_asn, start_time, bodies=None, tsu=None):
+        self.node, self.tmpl, self.frames, self.queue = node, tmpl, frames, queue
+        self.start_asn, self.start_time = start_asn, start_time
+        self.bodies = bodies or {}
+        self.tsu = tsu
+        self.tsu_bytes = None
+        self.tsu_ahead = 0
+        self.rx_expected, self.tx_expected, self.tsu_events = [], [], []
+        self.plans = []
+        self.edges = EdgeLog(node)
+        self.first_attempt = len(node.radio.attempts)
+
+    def begin(self, asn):
+        return self.tmpl.slot_start(self.start_time, self.start_asn, asn)
+
+    def plan_slot(self):
+        asn, candidates = self.frames.next_slot()
+        plan, event = prefetch(candidates, self.queue, self.tsu)
+        begin = self.begin(asn)
+        node, tmpl = self.node, self.tmpl
+        self.plans.append((asn, plan))
+        if event == "refuse":
+            self.tsu_events.append(("refuse", asn, prefetch_cycle(node, tmpl, begin) + 1))
+            self.tsu = None
+        if plan.kind == "rx":
+            self.rx_expected.append((asn, rise_edge(node, tmpl.rx_open(begin)), plan.channel,
+                                     rise_edge(node, tmpl.rx_close(begin))))
+        elif plan.kind == "tx":
+            cca = plan.link.shared and bool(node.values["CTRL"] >> 3 & 1)
+            edge = rise_edge(node, tmpl.tx_valid(begin, cca))
+            if plan.tsu:
+                self.tsu_ahead += self.queue.frame_for(plan.link) is not None
+                self.tx_expected.append((asn, edge, plan.channel, "tsu", self.tsu_bytes))
+                self.tsu_events.append(("grant", asn, edge))
+                self.tsu = None
+            else:
+                d = plan.descriptor
+                body = self.bodies[d]
+                self.tx_expected.append((asn, edge, plan.channel, d, host_air_bytes(body, len(body))))
+                self.queue.outcome(d, SENT)
+        return asn, plan
+
+    def offer_tsu(self, air_bytes):
+        """Offer a TSU frame now; the model draws its window."""
+        self.tsu = TsuFrame.offer(self.queue.lfsr, self.queue.csma.sync_be)
+        self.tsu_bytes = bytes(air_bytes)
+        offer = self.node.tsu.offer(air_bytes)
+        self.node.log.info("TSU frame offered, window %d", self.tsu.window)
+        return offer
+
+    async def run(self, slots, host=None):
+        for _ in range(slots):
+            asn, plan = self.plan_slot()
+            await self.node.wait_nt(self.begin(asn), HOST_OFFSET)
+            if host is not None:
+                await host(self, asn, plan)
+            self.node.log.info("ASN %#x: %s%s", asn, plan.kind,
+                               "" if plan.kind == "idle" else f" on channel {plan.channel}, slotframe "
+                               f"{plan.handle}, descriptor {plan.descriptor}, TSU {plan.tsu}")
+
+    def check(self, until_asn):
+        """Compare rx_on windows and TX frames of the slots before until_asn with the model."""
+        node = self.node
+        limit = rise_edge(node, self.begin(until_asn))
+        rises = [r for r in self.edges.rises if r[0] < limit]
+        falls = [f for f in self.edges.falls if f < limit + 4]
+        expected = [e for e in self.rx_expected if e[0] < until_asn]
+        # list every slot whose rx_on window differs before failing on the first
+        got_by_edge = dict(rises)
+        differ = [(hex(asn), channel, got_by_edge.get(rise)) for asn, rise, channel, _ in expected
+                  if got_by_edge.get(rise) != channel]
+        if differ:
+            node.log.error("slots (ASN, model channel, channel seen) that differ: %s", differ[:12])
+        for index, (asn, rise, channel, fall) in enumerate(expected):
+            assert index < len(rises), f"ASN {asn:#x}: rx_on did not rise (expected at edge {rise})"
+            assert rises[index] == (rise, channel), \
+                f"ASN {asn:#x}: rx_on rose at edge {rises[index][0]} on channel {rises[index][1]}, " \
+                f"expected edge {rise} on channel {channel}"
+            assert index < len(falls) and falls[index] == fall, \
+                f"ASN {asn:#x}: rx_on fell at edge {falls[index] if index < len(falls) else None}, expected {fall}"
+        assert len(rises) == len(expected), \
+            f"rx_on rose {len(rises)} times, the model expects {len(expected)}: extra at {rises[len(expected):][:3]}"
+        attempts = [a for a in node.radio.attempts[self.first_attempt:] if a.rise_edge < limit]
+        expected = [e for e in self.tx_expected if e[0] < until_asn]
+        for index, (asn, edge, channel, source, data) in enumerate(expected):
+            assert index < len(attempts), f"ASN {asn:#x}: no TX valid (expected at edge {edge} from {source})"
+            attempt = attempts[index]
+            assert (attempt.rise_edge, attempt.channel) == (edge, channel), \
+                f"ASN {asn:#x}: TX valid rose at edge {attempt.rise_edge} on channel {attempt.channel}, " \
+                f"expected edge {edge} on channel {channel}"
+            got = bytes(attempt.frame.data) if attempt.frame is not None else None
+            assert got == data, f"ASN {asn:#x}: frame {got.hex() if got else None} on air, expected " \
+                f"{data.hex()} from {source}"
+        assert len(attempts) == len(expected), \
+            f"{len(attempts)} TX attempts, the model expects {len(expected)}"
+        return len(rises), len(attempts)
+
+
+def frame_bodies(rng, count=4):
+    """Broadcast data frames without AR, each telling its descriptor by its DSN and length."""
+    bodies = {}
+    for d in range(count):
+        bodies[d] = build_frame(DATA, dsn=0x40 + d, dst_pan=PAN, dst=0xFFFF, src=ADDR[0],
+                                payload=bytes(rng.getrandbits(8) for _ in range(8 + 9 * d)))
+    return bodies
+
+
+async def queue_descriptor(node, queue, d, body, neighbor):
+    await node.write(f"DESC{d}_QUEUE", queue_word(len(body), neighbor))
+    assert queue.queue(d, len(body), neighbor)
+
+
+# Cell choice and channels
+async def cells_and_channels(dut, seed, hop_len, slots):
+    env = await start_env(dut, seed=seed)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    rng = random.Random(seed)
+    hops = [rng.randrange(16) for _ in range(16)]
+    await node.set_hopping(hops[:hop_len])
+    options = ["tx", "rx", "tx rx", "tx shared", "tx rx shared", "tx sync", ""]
+    size0 = rng.randrange(3, 8)
+    size1 = rng.choice([s for s in range(4, 12) if s != size0])
+    links0 = random_links(rng, size0, hop_len, options)
+    links1 = random_links(rng, size1, hop_len, options)
+    start_asn = (rng.randrange(1 << 8) << 32) | rng.getrandbits(32)
+    index0 = start_index(links0, start_asn % size0)
+    index1 = start_index(links1, start_asn % size1)
+    dut._log.info("L %d, hopping %s, slotframe 0 size %d: %s", hop_len, hops[:hop_len], size0, links0)
+    dut._log.info("slotframe 1 size %d: %s", size1, links1)
+    await node.set_slotframe(0, size0, links0, index0)
+    await node.set_slotframe(1, size1, links1, index1)
+    frames = Slotframes.start(start_asn, {0: (size0, [l.word() for l in links0], index0),
+                                          1: (size1, [l.word() for l in links1], index1)}, hops, hop_len)
+    queue = TxQueue()
+    bodies = frame_bodies(rng)
+    for d, body in bodies.items():
+        await node.write_frame(d, body)
+        await queue_descriptor(node, queue, d, body, rng.choice(NEIGHBORS))
+
+    async def host(runner, asn, plan):
+        # requeue the frame sent in this slot to another neighbor, or leave it done
+        if plan.kind == "tx" and plan.descriptor is not None and rng.random() < 0.8:
+            d = plan.descriptor
+            await node.write_raw(REGISTERS[f"DESC{d}_STATUS"].offset, FREE_COMMAND)
+            assert queue.free(d)
+            await queue_descriptor(node, queue, d, bodies[d], rng.choice(NEIGHBORS))
+        elif rng.random() < 0.15:
+            for d, desc in enumerate(queue.descriptors):
+                if desc.state == DONE:
+                    await node.write_raw(REGISTERS[f"DESC{d}_STATUS"].offset, FREE_COMMAND)
+                    queue.free(d)
+                    await queue_descriptor(node, queue, d, bodies[d], rng.choice(NEIGHBORS))
+                    break
+
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, queue, start_asn, start_time, bodies)
+    await node.start_schedule(start_asn, start_time)
+    await runner.run(slots, host)
+    await node.wait_nt(runner.begin(start_asn + slots), 100)
+    rx_count, tx_count = runner.check(start_asn + slots)
+    kinds = [plan.kind for _, plan in runner.plans]
+    # the plan of the next slot is already made, so its descriptor is locked
+    prefetch(frames.next_slot()[1], queue)
+    dut._log.info("%d slots: %d TX, %d RX, %d idle matched the model", slots, tx_count, rx_count,
+                  kinds.count("idle"))
+    for d, desc in enumerate(queue.descriptors):
+        status = await node.read(f"DESC{d}_STATUS")
+        assert status & 3 == desc.state, f"DESC{d} state {status & 3}, model {desc.state}"
+    status = await node.irq_status()
+    assert not status >> 2 & 1 and status >> 10 & 1, f"IRQ_STATUS {status_irqs(status)}"
+    assert await node.read("SF_ACTIVE") == 3
+    env.check_clean()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_cells_hop_len_1(dut):
+    """Two slotframes, random links and frames, L = 1, every slot against the model."""
+    await cells_and_channels(dut, 101, 1, 30)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_cells_hop_len_3(dut):
+    """Two slotframes, random links and frames, L = 3, every slot against the model."""
+    await cells_and_channels(dut, 102, 3, 30)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_cells_hop_len_16(dut):
+    """Two slotframes, random links and frames, L = 16, every slot against the model."""
+    await cells_and_channels(dut, 103, 16, 40)
+
+
+# Start index and range errors
+async def error_case(dut, node, tmpl, name, size0, links0, index0, hop_len, start_asn, slots=6):
+    """Run slotframe 0 with these links beside a healthy slotframe 1 and check SCHED_ERROR's slot."""
+    dut._log.info("case %s: size %d, start index %d, L %d, ASN %#x, links %s", name, size0, index0, hop_len,
+                  start_asn, links0)
+    await node.clear_irq()
+    hops = list(range(3, 3 + hop_len))
+    await node.set_hopping(hops)
+    links1 = [Link(0, 0, rx=True, neighbor=2)]
+    await node.set_slotframe(0, size0, links0, index0)
+    await node.set_slotframe(1, 1, links1, 0)
+    frames = Slotframes.start(start_asn, {0: (size0, [l.word() for l in links0], index0),
+                                          1: (1, [l.word() for l in links1], 0)}, hops, hop_len)
+    walker = frames.walkers[0]
+    error_slot = start_asn if walker.error else None
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, TxQueue(), start_asn, start_time)
+    await node.start_schedule(start_asn, start_time)
+    for _ in range(slots):
+        asn, plan = runner.plan_slot()
+        if walker.error and error_slot is None:
+            error_slot = asn
+        # check the error bit at the start of the slot before the one whose walk failed
+        begin = runner.begin(asn)
+        await node.wait_nt(begin, 150)
+        status = await node.irq_status()
+        raised = bool(status >> 2 & 1)
+        if error_slot is not None and error_slot <= asn:
+            assert raised, f"{name}: SCHED_ERROR not raised by the start of ASN {asn:#x} ({walker.error})"
+        elif error_slot is None:
+            assert not raised, f"{name}: SCHED_ERROR raised by ASN {asn:#x} + 150 ticks with no error in the " \
+                f"model, IRQ_STATUS {status_irqs(status)}, SF_ACTIVE {await node.read('SF_ACTIVE'):#b}"
+        await node.wait_nt(begin, HOST_OFFSET)
+    asn, _ = runner.plan_slot()
+    await node.wait_nt(runner.begin(asn), 50)
+    runner.check(asn)
+    active = await node.read("SF_ACTIVE")
+    expected = (0 if walker.error else 1) | 2
+    assert active == expected, f"{name}: SF_ACTIVE {active:#b}, expected {expected:#b} ({walker.error})"
+    if walker.error:
+        dut._log.info("case %s: SCHED_ERROR from the walk of ASN %#x (%s), slotframe 1 ran on", name,
+                      error_slot, walker.error)
+    await stop_schedule(node, tmpl)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_start_index_and_range_errors(dut):
+    """Start in the middle of a list, a wrong START_INDEX, and each range error of a link."""
+    env = await start_env(dut, seed=31)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    base = 1_000_000
+    links = [Link(0, 0, rx=True), Link(10, 1, rx=True), Link(40, 2, rx=True), Link(70, 0, rx=True)]
+    size = 101
+    asn = base + 51 - (base + 51) % size + 38     # counter 38, two slots before the link at 40
+    cases = [
+        ("middle of the list", size, links, 2, 3, asn),
+        ("start index too low", size, links, 1, 3, asn),
+        ("start index too high", size, links, 3, 3, asn),
+        ("start index above the count", size, links, 5, 3, asn),
+        ("offset at SIZE", 6, [Link(1, rx=True), Link(3, rx=True), Link(6, rx=True)], 0, 1, 6 * 1000),
+        ("offset at SIZE, start index 1", 6, [Link(1, rx=True), Link(3, rx=True), Link(6, rx=True)], 1, 1,
+         6 * 1000 + 2),
+        ("offsets below SIZE, start index 0", 6, [Link(1, rx=True), Link(3, rx=True), Link(5, rx=True)], 0, 1,
+         6 * 1000),
+        ("channel offset at L = 1", 6, [Link(1, rx=True), Link(3, 1, rx=True)], 0, 1, 6 * 1000),
+    ]
+    for neighbor in range(8, 15):
+        cases.append((f"neighbor index {neighbor}", 6, [Link(0, rx=True), Link(2, rx=True, neighbor=neighbor)],
+                      0, 1, 6 * 1000))
+    cases += [
+        ("unsorted list", 8, [Link(1, rx=True), Link(4, rx=True), Link(2, rx=True)], 0, 1, 8 * 1000),
+        ("third link on one offset", 8, [Link(1, rx=True), Link(3, rx=True), Link(3, tx=True),
+                                         Link(3, rx=True)], 0, 1, 8 * 1000),
+        ("two links on one offset", 8, [Link(1, rx=True), Link(3, tx=True), Link(3, rx=True)], 0, 1, 8 * 1000),
+    ]
+    only = os.environ.get("TSCH_CASES")
+    failures = []
+    for name, size0, links0, index0, hop_len, start_asn in cases:
+        if only and not any(word in name for word in only.split(",")):
+            continue
+        try:
+            await error_case(dut, node, tmpl, name, size0, links0, index0, hop_len, start_asn)
+        except AssertionError as error:
+            # go on with the other cases, and fail at the end
+            dut._log.error("case %s failed: %s", name, error)
+            failures.append(str(error).splitlines()[0])
+            await stop_schedule(node, tmpl)
+    assert not failures, "; ".join(failures)
+    env.check_clean()
+
+
+# Schedule changes while running
+@cocotb.test(**TIMEOUT)
+async def test_changes_while_running(dut):
+    """Enable slotframe 1, resize slotframe 0 and change L while running, against a node started with them."""
+    env = await start_env(dut, seed=41, nodes=2)
+    a, b = env.nodes
+    tmpl = await configure(a)
+    await configure(b)
+    hops = [2, 7, 11, 4, 9, 13, 0, 5]
+    links0 = [Link(0, 0, rx=True), Link(2, 1, rx=True), Link(3, 2, rx=True), Link(5, 1, rx=True)]
+    links1 = [Link(1, 0, rx=True), Link(4, 2, rx=True)]
+    old_size0, new_size0, size1, old_len, new_len = 5, 7, 6, 3, 5
+    start_asn = 0x2_0000_0000 + 12345
+    for node in env.nodes:
+        await node.write("HOP_LIST_LO", hop_words(hops)[0])
+    await a.write("HOP_LEN", old_len)
+    await b.write("HOP_LEN", new_len)
+    await a.set_slotframe(0, old_size0, links0, start_index(links0, start_asn % old_size0))
+    await a.set_slotframe(1, size1, links1, 0, enable=False)
+    await b.set_slotframe(0, new_size0, links0, start_index(links0, start_asn % new_size0))
+    await b.set_slotframe(1, size1, links1, start_index(links1, start_asn % size1))
+    model_a = Slotframes.start(start_asn, {0: (old_size0, [l.word() for l in links0],
+                                               start_index(links0, start_asn % old_size0))}, hops, old_len)
+    model_b = Slotframes.start(start_asn, {0: (new_size0, [l.word() for l in links0],
+                                               start_index(links0, start_asn % new_size0)),
+                                           1: (size1, [l.word() for l in links1],
+                                               start_index(links1, start_asn % size1))}, hops, new_len)
+    start_time = (a.nt_of_fs(now_fs()) + 6000) & NT_MASK
+    runner_a = SlotRunner(a, tmpl, model_a, TxQueue(), start_asn, start_time)
+    runner_b = SlotRunner(b, tmpl, model_b, TxQueue(), start_asn, start_time)
+    for node in env.nodes:
+        await node.start_schedule(start_asn, start_time)
+    changes = {}
+
+    def apply_changes(asn):
+        # model of node A: the change takes effect at the slot it names
+        change = changes.pop(asn, None)
+        if change == "enable":
+            walker = Walker(size1, [l.word() for l in links1], start_index(links1, asn % size1), model_a.hop_len)
+            walker.start(asn)
+            model_a.walkers[1] = walker
+        elif change == "resize":
+            walker = Walker(new_size0, [l.word() for l in links0], start_index(links0, asn % new_size0),
+                            model_a.hop_len)
+            walker.start(asn)
+            model_a.walkers[0] = walker
+        elif change == "hop_len":
+            model_a.hop_len = new_len
+            for walker in model_a.walkers.values():
+                walker.hop_len = new_len
+
+    async def write_change(asn, kind):
+        if kind == "enable":
+            await a.write("SF1_LINKS", links_word(len(links1), 0, start_index(links1, (asn + 2) % size1)))
+            await a.write("SF1_CTRL", 1)
+        elif kind == "resize":
+            await a.write("SF0_LINKS", links_word(len(links0), 0, start_index(links0, (asn + 2) % new_size0)))
+            await a.write("SF0_SIZE", new_size0)
+        else:
+            await a.write("HOP_LEN", new_len)
+        assert a.edge_at(now_fs()) < rise_edge(a, runner_a.begin(asn + 1)) - 10
+        changes[asn + 2] = kind
+        dut._log.info("%s written in ASN %#x, takes effect at ASN %#x", kind, asn, asn + 2)
+
+    plan_at = {start_asn + 3: "enable", start_asn + 9: "resize", start_asn + 16: "hop_len"}
+    last = start_asn + 26
+    for asn in range(start_asn, last):
+        apply_changes(asn)
+        runner_a.plan_slot()
+        runner_b.plan_slot()
+        await a.wait_nt(runner_a.begin(asn), 4000)
+        if asn in plan_at:
+            await write_change(asn, plan_at[asn])
+    await a.wait_nt(runner_a.begin(last), 100)
+    for node in env.nodes:
+        status = await node.irq_status()
+        dut._log.info("node %d: IRQ_STATUS %s, SF_ACTIVE %s", node.index, status_irqs(status),
+                      bin(await node.read("SF_ACTIVE")))
+    runner_a.check(last)
+    runner_b.check(last)
+    tail_a = [(asn, ch) for asn, _, ch, _ in runner_a.rx_expected if asn >= start_asn + 18]
+    tail_b = [(asn, ch) for asn, _, ch, _ in runner_b.rx_expected if asn >= start_asn + 18]
+    assert tail_a == tail_b, "the model gives node A other cells than node B after the last change"
+    dut._log.info("node A's cells and channels match node B's from ASN %#x", start_asn + 18)
+    for node in env.nodes:
+        status = await node.irq_status()
+        assert not status >> 2 & 1, f"node {node.index}: SCHED_ERROR"
+        assert await node.read("SF_ACTIVE") == 3
+    env.check_clean()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_bank_swap_and_active_write(dut):
+    """A bank swap takes effect at the wrap after the request, and an active-bank write at the next walk."""
+    env = await start_env(dut, seed=42)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    hops = [1, 6, 12]
+    await node.set_hopping(hops)
+    size = 4
+    bank0 = [Link(0, 0, rx=True), Link(1, 1, rx=True), Link(3, 2, rx=True)]
+    bank1 = [Link(1, 2, rx=True), Link(2, 0, rx=True), Link(2, 1, tx=True)]
+    start_asn = 4000
+    await node.set_slotframe(0, size, bank0, 0)
+    await node.write_links(0, 1, bank1)
+    frames = Slotframes.start(start_asn, {0: (size, [l.word() for l in bank0], 0)}, hops, 3)
+    walker = frames.walkers[0]
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, TxQueue(), start_asn, start_time)
+    await node.start_schedule(start_asn, start_time)
+    swap_slot = None
+    for asn in range(start_asn, start_asn + 20):
+        # bank change in the model for the walk of a slot with counter 0
+        if swap_slot is not None and asn >= swap_slot and asn % size == 0 and walker.links != [
+                l.word() for l in bank1]:
+            walker.links, walker.pointer = [l.word() for l in bank1], 0
+            swap_at = asn
+        runner.plan_slot()
+        begin = runner.begin(asn)
+        await node.wait_nt(begin, 4000)
+        if asn == start_asn + 5:
+            # request the swap after the walk of asn + 1 began
+            await node.write("SF0_LINKS", links_word(len(bank0), len(bank1), 0))
+            await node.write_raw(REGISTERS["SF0_CTRL"].offset, 0x3)
+            assert await node.read("SWAP_PENDING") == 1
+            swap_slot = asn + 2
+            dut._log.info("SWAP requested in ASN %#x", asn)
+        if asn == start_asn + 15:
+            # active-bank write after this slot's walk, used by the walk of asn + 2
+            await node.wait_nt(begin, tmpl.slot_ticks - tmpl.us_ticks * tmpl.prefetch + 40)
+            new = Link(3, 1, rx=True)
+            await node.ram_write(128 + 32 * 1 + 2, new.word())
+            assert node.edge_at(now_fs()) < rise_edge(node, runner.begin(asn + 1)) + 150
+            dut._log.info("active bank link 2 rewritten in ASN %#x", asn)
+            pending_write = (asn + 2, new.word())
+        if asn == start_asn + 16:
+            target, word = pending_write
+            walker.links[2] = word
+    assert await node.read("SWAP_PENDING") == 0 and await node.read("BANK") == 1
+    await node.wait_nt(runner.begin(start_asn + 20), 50)
+    runner.check(start_asn + 20)
+    dut._log.info("swap took effect at ASN %#x, counter 0", swap_at)
+    assert not (await node.irq_status()) >> 2 & 1
+    env.check_clean()
+
+
+# Start and time
+@cocotb.test(**TIMEOUT)
+async def test_steps_and_late_slots(dut):
+    """Step while pending, step while running, a slot whose successor began, and START_LEAD bounds."""
+    env = await start_env(dut, seed=51)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    await node.set_hopping([4])
+    await node.set_slotframe(0, 1, [Link(0, 0, rx=True)])
+    log = EdgeLog(node)
+
+    dut._log.info("step while the start is pending")
+    start_time = (node.nt_of_fs(now_fs()) + 5000) & NT_MASK
+    await node.start_schedule(77, start_time)
+    assert await node.read("STATUS") & 3 == 2
+    node.step(3000)
+    await node.cycles(6)
+    status = await node.irq_status()
+    assert status == irq_mask("TIME_LOST"), f"IRQ_STATUS {status_irqs(status)} after a step while pending"
+    assert await node.read("CTRL") & 1 == 0 and await node.read("STATUS") & 3 == 0
+    await node.wait_nt(start_time, tmpl.slot_ticks)
+    assert not log.rises and await node.irq_status() == irq_mask("TIME_LOST"), "schedule started after TIME_LOST"
+    await node.clear_irq()
+    node.values["CTRL"] &= ~1
+
+    dut._log.info("step while running, inside an RX window")
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    await node.start_schedule(100, start_time)
+    begin = tmpl.slot_start(start_time, 100, 101)
+    await node.wait_nt(begin, tmpl.us_ticks * tmpl.rx_offset + 500)
+    assert node.radio.rx_on, "rx_on low inside the RX window"
+    step_edge = node.last_edge() + 1
+    node.step(-777)
+    await node.cycles(8)
+    falls = [edge for edge in log.falls if edge >= step_edge]
+    assert falls and falls[0] <= step_edge + 3, f"rx_on fell at {falls[:1]}, the step was at edge {step_edge + 1}"
+    status = await node.irq_status()
+    assert status == irq_mask("STARTED", "TIME_LOST"), f"IRQ_STATUS {status_irqs(status)}"
+    assert await node.read("CTRL") & 1 == 0 and await node.read("STATUS") & 3 == 0
+    rises = len(log.rises)
+    await node.cycles(tmpl.slot_ticks * 2)
+    assert len(log.rises) == rises, "rx_on rose after TIME_LOST"
+    await node.clear_irq()
+    node.values["CTRL"] &= ~1
+
+    dut._log.info("START_TIME at START_LEAD - 1 and START_LEAD ahead")
+    await start_at_lead(node, START_LEAD - 1)
+    await node.cycles(4)
+    status = await node.irq_status()
+    assert status == irq_mask("START_LATE"), f"IRQ_STATUS {status_irqs(status)}"
+    await node.clear_irq()
+    node.values["CTRL"] &= ~1
+    start_time = await start_at_lead(node, START_LEAD)
+    await node.wait_nt(start_time, 40)
+    status = await node.irq_status()
+    assert status == irq_mask("STARTED"), f"IRQ_STATUS {status_irqs(status)} at START_LEAD"
+    await stop_schedule(node, tmpl)
+    await node.clear_irq()
+
+    dut._log.info("slots of 2 ticks, so each slot's successor has begun when it starts")
+    await node.write("TS_LENGTH", 2)
+    await node.write("PREFETCH", 1)
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    rises = len(log.rises)
+    await node.start_schedule(5, start_time)
+    await node.wait_nt(start_time, 40)
+    status = await node.irq_status()
+    assert status >> 5 & 1, f"IRQ_STATUS {status_irqs(status)}, expected TIME_LOST"
+    assert await node.read("CTRL") & 1 == 0 and await node.read("STATUS") & 3 == 0
+    assert len(log.rises) == rises
+    env.check_clean()
+
+
+# RUN cleared in each phase of a slot
+def unicast(dsn, payload_length=20):
+    return build_frame(DATA, dsn=dsn, dst_pan=PAN, dst=ADDR[1], src=ADDR[0], ar=True,
+                       payload=bytes(range(payload_length)))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_run_cleared_each_phase(dut):
+    """Clear RUN before the prefetch, between it and the slot start, during TX and in the ACK window."""
+    env = await start_env(dut, seed=61, nodes=2)
+    a, b = env.nodes
+    tmpl = await configure(a)
+    await configure(b)
+    for node in env.nodes:
+        await node.set_hopping([8, 3])
+    await a.set_slotframe(0, 1, [Link(0, 0, tx=True, neighbor=1)])
+    await b.set_slotframe(0, 1, [Link(0, 0, rx=True)])
+    await a.write("NBR1", ADDR[1] | 1 << 16)
+    asn0 = 500
+    time0 = (a.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    await b.start_schedule(asn0, time0)
+    dsn = 1
+    phases = ["before the prefetch", "between the prefetch and the slot start", "during the TX frame",
+              "during the ACK window"]
+    for phase in phases:
+        # start A two slots ahead on B's slot grid
+        asn = (b.nt_of_fs(now_fs()) - time0) // tmpl.slot_ticks + asn0 + 2
+        start = tmpl.slot_start(time0, asn0, asn)
+        bodies = [unicast(dsn), unicast(dsn + 1, 30)]
+        dsn += 2
+        for d, body in enumerate(bodies):
+            await a.write_frame(d, body)
+            await a.write(f"DESC{d}_QUEUE", queue_word(len(body), 1))
+        attempts = len(a.radio.attempts)
+        await a.start_schedule(asn, start)
+        await a.wait_nt(start, 10)
+        sfd = tmpl.tx_sfd(start)
+        end = tmpl.frame_end(sfd, len(bodies[0]) + 2)
+        at = {
+            phases[0]: (start + tmpl.slot_ticks - tmpl.us_ticks * tmpl.prefetch - 600) & NT_MASK,
+            phases[1]: (start + tmpl.slot_ticks - tmpl.us_ticks * tmpl.prefetch + 60) & NT_MASK,
+            phases[2]: (sfd + 50) & NT_MASK,
+            phases[3]: (tmpl.ack_open(end) + 20) & NT_MASK,
+        }[phase]
+        await a.wait_nt(at)
+        dut._log.info("RUN cleared %s", phase)
+        await a.write("RUN", 0)
+        if phase == phases[1]:
+            state1 = (await a.read("DESC1_STATUS")) & 3
+            assert state1 == LOCKED, f"{phase}: descriptor 1 state {state1} after the prefetch, expected LOCKED"
+        next_start = (start + tmpl.slot_ticks) & NT_MASK
+        await a.wait_nt(next_start, -40)
+        assert await a.read("RUNNING") == 1, f"{phase}: RUNNING fell before the slot end"
+        await a.wait_nt(next_start, 40)
+        assert await a.read("STATUS") & 3 == 0, f"{phase}: still running after the slot end"
+        await a.wait_nt(next_start, tmpl.slot_ticks)
+        sent = a.radio.attempts[attempts:]
+        assert len(sent) == 1 and bytes(sent[0].frame.data) == host_air_bytes(bodies[0], len(bodies[0])), \
+            f"{phase}: {len(sent)} frames sent, expected descriptor 0 alone"
+        status0 = await a.read("DESC0_STATUS")
+        status1 = await a.read("DESC1_STATUS")
+        assert status0 & 0xFF == DONE | OK << 2, f"{phase}: DESC0_STATUS {status0:#x}, expected DONE OK"
+        assert status1 & 0xFF == QUEUED, f"{phase}: DESC1_STATUS {status1:#x}, expected QUEUED with no retry"
+        status = await a.irq_status()
+        assert status & ~irq_mask("TX_DONE", "STARTED") == 0, f"{phase}: IRQ_STATUS {status_irqs(status)}"
+        dut._log.info("%s: descriptor 0 acknowledged, descriptor 1 queued again, stopped at the slot end", phase)
+        for d in range(2):
+            await a.write_raw(REGISTERS[f"DESC{d}_STATUS"].offset, FREE_COMMAND)
+        await a.clear_irq()
+    for node in env.nodes:
+        await node.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+    env.check_clean()
+
+
+# Sync flag low while running
+@cocotb.test(**TIMEOUT)
+async def test_sync_low_while_running(dut):
+    """With the sync flag low a node sends nothing but still receives, and delivers without ACK."""
+    env = await start_env(dut, seed=62, nodes=2)
+    a, b = env.nodes
+    tmpl = await configure(a)
+    await configure(b)
+    for node in env.nodes:
+        await node.set_hopping([10])
+    await a.set_slotframe(0, 1, [Link(0, 0, tx=True, rx=True, neighbor=1)])
+    await b.set_slotframe(0, 1, [Link(0, 0, rx=True)])
+    await a.write("NBR1", ADDR[1] | 1 << 16)
+    body = unicast(9)
+    await a.write_frame(0, body)
+    asn0 = 900
+    time0 = (a.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    for node in env.nodes:
+        await node.start_schedule(asn0, time0)
+    log_a = EdgeLog(a)
+    await a.wait_nt(time0, 100)
+
+    dut._log.info("sender's sync flag low: nothing sent, RX cells still listen")
+    a.set_sync(0)
+    await a.cycles(4)
+    await a.write("DESC0_QUEUE", queue_word(len(body), 1))
+    await a.wait_nt(tmpl.slot_start(time0, asn0, asn0 + 3), 3000)
+    assert not a.radio.attempts, "a frame was sent with the sync flag low"
+    assert log_a.rises, "rx_on did not rise in the RX option of the cell"
+    status = await a.irq_status()
+    assert status == irq_mask("STARTED", "SYNC_LOST"), f"IRQ_STATUS {status_irqs(status)}"
+    assert (await a.read("DESC0_STATUS")) & 0xFF == QUEUED
+
+    dut._log.info("receiver's sync flag low: frame delivered with no ACK, sender counts NO_ACK")
+    b.set_sync(0)
+    a.set_sync(1)
+    await a.wait_nt(tmpl.slot_start(time0, asn0, asn0 + 4))
+    assert await b.read("SYNC") == 0
+    await a.wait_nt(tmpl.slot_start(time0, asn0, asn0 + 5))
+    b.set_sync(1)
+    assert len(a.radio.attempts) == 1
+    acks = [attempt.rise_edge for attempt in b.radio.attempts]
+    assert not acks, f"node 1 sent an ACK with its sync flag low (valid rose at edges {acks})"
+    first, data = await b.read_rx(0)
+    assert data == body and first["asn"] == asn0 + 4, f"metadata {first}"
+    await a.wait_nt(tmpl.slot_start(time0, asn0, asn0 + 7))
+    meta, data = await b.read_rx(1)
+    assert data == body and meta["ack"] == 1 and meta["asn"] == asn0 + 5, f"metadata {meta}"
+    assert await b.read("RX_FULL") == 3
+    status = await a.read("DESC0_STATUS")
+    assert status & 3 == DONE and status >> 2 & 3 == OK and status >> 4 & 0xF == 1, \
+        f"DESC0_STATUS {status:#x}, expected DONE OK after one retry"
+    assert (await b.irq_status()) >> 6 & 1
+    assert first["ack"] == 0, f"frame received with the sync flag low has ACK set in its metadata: {first}"
+    env.check_clean()
+
+
+# Scan and join
+def enhanced_beacon(src, asn_offset_holder):
+    """Enhanced Beacon with a TSCH Synchronization IE; returns the body and the offset of its ASN."""
+    header = build_frame(BEACON, dsn=0x10, dst_pan=None, src=src, src_pan=PAN, version=2, ie_present=True,
+                         pan_compression=False)
+    terminator = (0x7E << 7).to_bytes(2, "little")
+    nested = (6 | 0x1A << 8).to_bytes(2, "little") + bytes(5) + bytes([1])
+    payload_ie = (len(nested) | 1 << 11 | 1 << 15).to_bytes(2, "little") + nested
+    body = header + terminator + payload_ie
+    asn_offset_holder.append(len(header) + 2 + 2 + 2)
+    return body
+
+
+async def find_rx(node, body):
+    """Metadata of the RX buffer that holds body."""
+    full = await node.read("RX_FULL")
+    for buffer in range(7):
+        if full >> buffer & 1:
+            meta, data = await node.read_rx(buffer)
+            if data == body:
+                return meta
+    raise AssertionError(f"node {node.index}: no RX buffer holds the frame (RX_FULL {full:#x})")
+
+
+async def keep_beacon_queued(node, tmpl, length, asn_offset):
+    """Queue the beacon in descriptor 0 again each time it is done."""
+    while True:
+        await node.cycles(tmpl.slot_ticks // 2)
+        if (await node.read("DESC0_STATUS")) & 3 == DONE:
+            await node.write_raw(REGISTERS["DESC0_STATUS"].offset, FREE_COMMAND)
+            await node.write("DESC0_QUEUE", queue_word(length, 15, asn_offset))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_scan_and_join(dut):
+    """Scan while stopped, RUN refused before lock, and a join from a beacon received after lock."""
+    env = await start_env(dut, seed=71, nodes=2)
+    joiner, parent = env.nodes
+    tmpl = await configure(joiner)
+    await configure(parent)
+    hops = [6, 13, 2]
+    for node in env.nodes:
+        await node.set_hopping(hops)
+    size = 5
+    parent_links = [Link(0, 0, tx=True, sync=True, neighbor=15), Link(2, 1, tx=True, neighbor=0)]
+    joiner_links = [Link(0, 0, rx=True), Link(2, 1, rx=True)]
+    await parent.set_slotframe(0, size, parent_links, 0)
+    holder = []
+    beacon = enhanced_beacon(ADDR[1], holder)
+    asn_offset = holder[0]
+    await parent.write_frame(0, beacon)
+    await parent.write("DESC0_QUEUE", queue_word(len(beacon), 15, asn_offset))
+    asn0 = 0x7_0000_1000
+    time0 = (parent.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    await parent.start_schedule(asn0, time0)
+    cocotb.start_soon(keep_beacon_queued(parent, tmpl, len(beacon), asn_offset))
+
+    # the joiner scans unlocked, on a time of its own
+    joiner.set_sync(0)
+    joiner.step(123_456)
+    await joiner.write("SCAN_CHANNEL", hops[0])
+    await joiner.write("SCAN", 1)
+    await joiner.cycles(4)
+    assert joiner.radio.rx_on and joiner.radio.channel == hops[0], "not listening on SCAN_CHANNEL"
+
+    dut._log.info("unicast AR frame to the scanning node: delivered with SCAN set, no ACK")
+    probe = build_frame(DATA, dsn=3, dst_pan=PAN, dst=ADDR[0], src=0x0099, ar=True, payload=b"scan")
+    from dv.model.tsch.frames import with_fcs
+    attempts = len(joiner.radio.attempts)
+    env.air.inject(0, with_fcs(probe), hops[0], now_fs() + 2000 * TICK_FS)
+    await joiner.cycles(2000 + 400)
+    meta = await find_rx(joiner, probe)
+    assert meta["scan"] == 1 and meta["ack"] == 0 and meta["asn"] == 0, f"{meta}"
+    assert len(joiner.radio.attempts) == attempts, "an ACK was sent in scan mode"
+
+    dut._log.info("RUN while the sync flag is low is refused")
+    await joiner.start_schedule(asn0, (joiner.nt_of_fs(now_fs()) + 5000) & NT_MASK)
+    status = await joiner.irq_status()
+    assert status & irq_mask("RUN_REFUSED"), f"IRQ_STATUS {status_irqs(status)}"
+    assert await joiner.read("CTRL") & 1 == 0
+    joiner.values["CTRL"] &= ~1
+    assert joiner.radio.rx_on, "scan ended on a refused start"
+
+    # lock: the TSU steps to the network's time, then raises its flag
+    await joiner.wait_nt(tmpl.slot_start(time0, asn0, asn0 + 7))
+    joiner.step(-123_456)
+    await joiner.cycles(3)
+    joiner.set_sync(1)
+    await joiner.cycles(3)
+    await joiner.write_raw(REGISTERS["RX_FULL"].offset, await joiner.read("RX_FULL"))
+    await joiner.clear_irq()
+    lock_edge = joiner.last_edge()
+    dut._log.info("joiner locked at edge %d, waiting for a beacon", lock_edge)
+
+    # first beacon delivered after the lock
+    for _ in range(40):
+        await joiner.wait_nt(joiner.nt_of_fs(now_fs()), tmpl.slot_ticks)
+        full = await joiner.read("RX_FULL")
+        if full:
+            break
+    assert full, "no beacon heard within 40 slots"
+    buffer = (full & -full).bit_length() - 1
+    meta, data = await joiner.read_rx(buffer)
+    assert meta["scan"] == 1 and data[:len(beacon)][:3] == beacon[:3], f"{meta}"
+    a = int.from_bytes(data[asn_offset:asn_offset + 5], "little")
+    t = meta["sfd_time"]
+    s = (t - tmpl.us_ticks * tmpl.tx_offset) & NT_MASK
+    dut._log.info("beacon of ASN %#x, SFD time %#x, channel %d", a, t, meta["channel"])
+    assert meta["channel"] == channel_of(a, hops, 3, 0)
+
+    # start per the integration guide
+    now = joiner.nt_of_fs(now_fs())
+    k = 1
+    while signed48(s + k * tmpl.slot_ticks - now) < START_LEAD + 800:
+        k += 1
+    start_asn, start_time = a + k, (s + k * tmpl.slot_ticks) & NT_MASK
+    await joiner.set_slotframe(0, size, joiner_links, start_index(joiner_links, start_asn % size))
+    await joiner.write("START_ASN_LO", start_asn & 0xFFFFFFFF)
+    await joiner.write("START_ASN_HI", start_asn >> 32)
+    await joiner.write("START_TIME_LO", start_time & 0xFFFFFFFF)
+    await joiner.write("START_TIME_HI", start_time >> 32)
+    joiner.values["CTRL"] = (joiner.values["CTRL"] | 1) & ~2
+    await joiner.write_raw(REGISTERS["CTRL"].offset, joiner.values["CTRL"])
+    await joiner.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+    expected_start = tmpl.slot_start(time0, asn0, start_asn)
+    assert abs(((start_time - expected_start + (1 << 47)) & NT_MASK) - (1 << 47)) <= 100, \
+        "computed START_TIME is off the parent's slot grid"
+
+    # a unicast frame from the parent lands in the joiner's own cell
+    body = build_frame(DATA, dsn=0x33, dst_pan=PAN, dst=ADDR[0], src=ADDR[1], ar=True, payload=b"joined")
+    await parent.write("NBR0", ADDR[0] | 1 << 16)
+    await parent.write_frame(1, body)
+    await parent.write("DESC1_QUEUE", queue_word(len(body), 0))
+    for _ in range(4 * size):
+        await parent.cycles(tmpl.slot_ticks)
+        if (await parent.read("DESC1_STATUS")) & 3 == DONE:
+            break
+    status = await parent.read("DESC1_STATUS")
+    assert status & 0xF == DONE | OK << 2 and status >> 4 & 0xF == 0, f"parent DESC1_STATUS {status:#x}"
+    meta = await find_rx(joiner, body)
+    sent = [f for f in env.air.frames if f.tx == 1 and f.psdu[:-2] == body][0]
+    cell_asn = start_asn + int((parent.ticks_of_fs(sent.sfd_fs) - start_time) // tmpl.slot_ticks)
+    assert meta["scan"] == 0 and meta["ack"] == 1 and meta["asn"] == cell_asn, f"{meta}, cell ASN {cell_asn:#x}"
+    assert (await joiner.irq_status()) & irq_mask("STARTED")
+    dut._log.info("joined at ASN %#x, the parent's frame of ASN %#x acknowledged in the joiner's cell",
+                  start_asn, meta["asn"])
+    env.check_clean()
+
+
+# TSU frames
+def tsu_frame(seq):
+    body = build_frame(DATA, dsn=seq, dst_pan=PAN, dst=0xFFFF, src=ADDR[0], payload=bytes([0xC0, seq]) * 6)
+    from dv.model.tsch.frames import air_bytes, with_fcs
+    return air_bytes(with_fcs(body))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_tsu_frames(dut):
+    """TSU frames refused while stopped, scanning and without a SYNC cell, granted after their window."""
+    env = await start_env(dut, seed=81)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    hold_max, sync_be = 6, 3
+    await node.write("CSMA", csma_word(sync_be=sync_be, sync_hold_max=hold_max))
+    await node.set_hopping([1, 5, 9])
+    queue = TxQueue()
+    queue.csma.sync_be, queue.csma.sync_hold_max = sync_be, hold_max
+    seq = 1
+
+    dut._log.info("offer while stopped")
+    offer = node.tsu.offer(tsu_frame(seq))
+    queue.lfsr.draw(sync_be)
+    await node.tsu.wait_done()
+    assert offer.abort_edge == offer.offer_edge + 1 and offer.start_edge is None and offer.taken == 0, \
+        f"stopped: offered at {offer.offer_edge}, refused at {offer.abort_edge}"
+    dut._log.info("offer while scanning")
+    await node.write("SCAN", 1)
+    offer = node.tsu.offer(tsu_frame(seq + 1))
+    queue.lfsr.draw(sync_be)
+    await node.tsu.wait_done()
+    assert offer.abort_edge == offer.offer_edge + 1 and offer.start_edge is None
+    await node.write("SCAN", 0)
+
+    dut._log.info("schedule without a SYNC TX link: refused after %d slots", hold_max)
+    links = [Link(0, 0, tx=True, neighbor=15), Link(1, 1, rx=True), Link(2, 2, tx=True, rx=True, neighbor=3)]
+    size = 3
+    await node.set_slotframe(0, size, links, 0)
+    start_asn = 3000
+    frames = Slotframes.start(start_asn, {0: (size, [l.word() for l in links], 0)}, [1, 5, 9], 3)
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, queue, start_asn, start_time)
+    await node.start_schedule(start_asn, start_time)
+    offers = []
+
+    async def offer_once(runner, asn, plan):
+        if asn == start_asn + 1:
+            offers.append(runner.offer_tsu(tsu_frame(seq + 2)))
+
+    await runner.run(hold_max + 3, offer_once)
+    (kind, asn, edge), = runner.tsu_events
+    offer = offers[0]
+    assert kind == "refuse" and offer.abort_edge == edge and offer.start_edge is None, \
+        f"no SYNC cell: refused at edge {offer.abort_edge}, model {kind} at edge {edge} (plan of ASN {asn:#x})"
+    runner.check(start_asn + hold_max + 3)
+    await stop_schedule(node, tmpl)
+
+    dut._log.info("SYNC TX cells: offers granted after their windows, ahead of a host broadcast")
+    await node.write("CSMA", csma_word(sync_be=2, sync_hold_max=64))
+    queue.csma.sync_be, queue.csma.sync_hold_max = 2, 64
+    links = [Link(0, 0, tx=True, sync=True, neighbor=15), Link(1, 1, rx=True)]
+    size = 2
+    await node.set_slotframe(0, size, links, 0)
+    start_asn = 8000
+    frames = Slotframes.start(start_asn, {0: (size, [l.word() for l in links], 0)}, [1, 5, 9], 3)
+    bodies = frame_bodies(random.Random(81))
+    for d in range(2):
+        await node.write_frame(d, bodies[d])
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, queue, start_asn, start_time, bodies)
+    await node.start_schedule(start_asn, start_time)
+    offers = []
+    next_offer = [start_asn + 1]
+
+    async def offers_in_turn(runner, asn, plan):
+        waiting = node.tsu.current is not None
+        if asn >= next_offer[0] and not waiting and runner.tsu is None and len(offers) < 4:
+            offers.append(runner.offer_tsu(tsu_frame(0x20 + len(offers))))
+            if runner.tsu.window == 1:
+                # two broadcasts: the first takes the next SYNC cell, the second meets the TSU frame
+                await queue_descriptor(node, queue, 0, bodies[0], 15)
+                await queue_descriptor(node, queue, 1, bodies[1], 15)
+            next_offer[0] = asn + 2
+
+    await runner.run(44, offers_in_turn)
+    runner.check(start_asn + 44)
+    assert runner.tsu_ahead, "no TSU frame met a waiting host broadcast in its SYNC cell"
+    grants = [event for event in runner.tsu_events if event[0] == "grant"]
+    assert len(grants) == len(offers) == 4, f"{len(grants)} grants in the model for {len(offers)} offers"
+    for offer, (_, asn, edge) in zip(offers, grants):
+        attempt = next(a for a in node.radio.attempts if a.rise_edge == edge)
+        assert offer.abort_edge is None and offer.start_edge == attempt.start_edge, \
+            f"TSU offer granted for ASN {asn:#x}: start at {offer.start_edge}, radio start {attempt.start_edge}"
+        assert offer.first_ready_edge >= edge, f"TSU saw ready at {offer.first_ready_edge}, valid rose at {edge}"
+        dut._log.info("TSU frame offered at edge %d granted for ASN %#x", offer.offer_edge, asn)
+    host_slots = [e[0] for e in runner.tx_expected if e[3] != "tsu"]
+    dut._log.info("host broadcasts went in ASNs %s", [hex(x) for x in host_slots])
+    await stop_schedule(node, tmpl)
+
+    dut._log.info("flooding resumes after a restart")
+    offer = node.tsu.offer(tsu_frame(0x30))
+    queue.lfsr.draw(sync_be)
+    await node.tsu.wait_done()
+    assert offer.abort_edge == offer.offer_edge + 1
+    frames = Slotframes.start(start_asn + 100, {0: (size, [l.word() for l in links], 0)}, [1, 5, 9], 3)
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, queue, start_asn + 100, start_time, bodies)
+    await node.start_schedule(start_asn + 100, start_time)
+    offers = []
+
+    async def offer_after_restart(runner, asn, plan):
+        if asn == start_asn + 101:
+            offers.append(runner.offer_tsu(tsu_frame(0x31)))
+
+    await runner.run(12, offer_after_restart)
+    runner.check(start_asn + 112)
+    assert offers[0].end_edge is not None and offers[0].abort_edge is None, "TSU frame not sent after restart"
+    env.check_clean()
+
+
+# Reset in mid-traffic
+async def reset_node(env, node, check_access=True):
+    """Reset a node together with its radio and TSU, and access it in the first cycle after reset."""
+    attempt = node.radio.attempt
+    if attempt is not None and attempt.frame is not None and not attempt.done:
+        # the shared reset also stops the radio, so the frame on air ends here
+        frame = attempt.frame
+        frame.truncated, frame.end_fs = True, now_fs()
+        env.air.end(frame)
+    release = await node.reset(cycles=3)
+    if check_access:
+        value, error, waits = await node.access(REGISTERS["SHORT_ADDR"].offset, now=True)
+        assert (value, error, waits) == (0xFFFE, 0, 0), f"first-cycle read gave {value:#x}, {error}, {waits}"
+    return release
+
+
+@cocotb.test(**TIMEOUT)
+async def test_reset_mid_traffic(dut):
+    """Reset during the node's own frame, during its ACK and during a TSU frame; traffic then resumes."""
+    seed = cocotb.RANDOM_SEED
+    env = await start_env(dut, seed=seed, nodes=2)
+    a, b = env.nodes
+    tmpl = template()
+    hops = [11, 2]
+    asn0 = 0x100
+    time0 = (a.nt_of_fs(now_fs()) + 8000) & NT_MASK
+
+    async def bring_up(node, first_asn):
+        await configure(node, tmpl)
+        await node.set_hopping(hops)
+        if node is a:
+            await node.set_slotframe(0, 1, [Link(0, 0, tx=True, sync=True, neighbor=1)])
+            await node.write("NBR1", ADDR[1] | 1 << 16)
+        else:
+            await node.set_slotframe(0, 1, [Link(0, 0, rx=True)])
+            await node.write("NBR0", ADDR[0] | 1 << 16)
+        await node.start_schedule(first_asn, tmpl.slot_start(time0, asn0, first_asn))
+
+    async def next_slot(node):
+        asn = (node.nt_of_fs(now_fs()) - time0) // tmpl.slot_ticks + asn0 + 2
+        return asn, tmpl.slot_start(time0, asn0, asn)
+
+    await bring_up(a, asn0)
+    await bring_up(b, asn0)
+    dsn = [0x70]
+
+    async def send(wait_done=True):
+        body = unicast(dsn[0], 40)
+        dsn[0] += 1
+        await a.write_frame(0, body)
+        await a.write("DESC0_QUEUE", queue_word(len(body), 1))
+        return body
+
+    async def expect_delivery(body):
+        for _ in range(6):
+            await a.cycles(tmpl.slot_ticks)
+            if (await a.read("DESC0_STATUS")) & 3 == DONE:
+                break
+        status = await a.read("DESC0_STATUS")
+        assert status & 0xF == DONE | OK << 2, f"DESC0_STATUS {status:#x} after traffic resumed"
+        full = await b.read("RX_FULL")
+        assert full, "receiver holds no frame"
+        buffer = (full & -full).bit_length() - 1
+        _, data = await b.read_rx(buffer)
+        assert data == body
+        await b.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+        await a.write_raw(REGISTERS["DESC0_STATUS"].offset, FREE_COMMAND)
+
+    dut._log.info("reset of the sender during its own frame")
+    await send()
+    while not a.radio.attempt or not a.radio.attempt.frame or len(a.radio.attempt.frame.data) < 10:
+        await a.cycles(1)
+    await reset_node(env, a)
+    assert not int(a.h["tsch_radio_tx_valid"].value)
+    asn, _ = await next_slot(b)
+    await bring_up(a, asn)
+    await expect_delivery(await send())
+
+    dut._log.info("reset of the receiver during its ACK")
+    await send()
+    while not b.radio.attempt or not b.radio.attempt.frame or len(b.radio.attempt.frame.data) < 4:
+        await b.cycles(1)
+    await reset_node(env, b)
+    assert (await b.read("RX_FULL")) == 0
+    asn, _ = await next_slot(a)
+    await bring_up(b, asn)
+    for _ in range(8):
+        await a.cycles(tmpl.slot_ticks)
+        if (await a.read("DESC0_STATUS")) & 3 == DONE:
+            break
+    status = await a.read("DESC0_STATUS")
+    assert status & 3 == DONE, f"DESC0_STATUS {status:#x}"
+    await a.write_raw(REGISTERS["DESC0_STATUS"].offset, FREE_COMMAND)
+    await b.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+    await expect_delivery(await send())
+
+    dut._log.info("reset of the sender during a TSU frame")
+    offer = a.tsu.offer(tsu_frame(0x44))
+    while offer.taken < 8 and offer.abort_edge is None:
+        await a.cycles(1)
+    assert offer.abort_edge is None, "TSU frame refused in a SYNC TX cell"
+    await reset_node(env, a)
+    assert a.tsu.current is None and not int(a.h["tsch_tsu_tx_ready"].value)
+    asn, _ = await next_slot(b)
+    await bring_up(a, asn)
+    offer = a.tsu.offer(tsu_frame(0x45))
+    await a.tsu.wait_done()
+    assert offer.abort_edge is None and offer.start_edge is not None, "TSU frame not sent after the reset"
+    await b.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+    await expect_delivery(await send())
+    env.check_clean()
+
+
+# Default template
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_default_template_tx_instant(dut):
+    """Three slots at the default template scaled to US_TICKS 8, TX SFD at slot start + TX offset."""
+    env = await start_env(dut, seed=91, nodes=2, ppm=[+180, -180])
+    sender, receiver = env.nodes
+    from dv.model.tsch.schedule import Template
+    tmpl = Template(us_ticks=8, byte_ticks=256, tx_lead=202, tx_lead_cca=302, rx_latency=RX_LATENCY)
+    for node in env.nodes:
+        await configure(node, tmpl)
+        await node.set_hopping([3, 8, 14])
+    await sender.set_slotframe(0, 1, [Link(0, 0, tx=True, neighbor=1)])
+    await receiver.set_slotframe(0, 1, [Link(0, 0, rx=True)])
+    await sender.write("NBR1", ADDR[1] | 1 << 16)
+    bodies = [unicast(0x90 + d, 100) for d in range(3)]
+    for d, body in enumerate(bodies):
+        await sender.write_frame(d, body)
+        await sender.write(f"DESC{d}_QUEUE", queue_word(len(body), 1))
+    asn0 = 0x55
+    time0 = (sender.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    for node in env.nodes:
+        await node.start_schedule(asn0, time0)
+    for slot in range(3):
+        frame = await env.air.wait_frame(tx=0, timeout_ticks=2 * tmpl.slot_ticks)
+        begin = tmpl.slot_start(time0, asn0, asn0 + slot)
+        error = float(sender.ticks_of_fs(frame.sfd_fs) - tmpl.tx_sfd(begin))
+        dut._log.info("slot %d: TX SFD %+.1f ticks from slot start + TX offset", slot, error)
+        assert abs(error) <= 80, f"slot {slot}: TX SFD {error:+.1f} ticks off, more than 1 us"
+        assert frame.channel == [3, 8, 14][(asn0 + slot) % 3]
+    await sender.wait_nt(tmpl.slot_start(time0, asn0, asn0 + 3))
+    for d in range(3):
+        status = await sender.read(f"DESC{d}_STATUS")
+        assert status & 0xF == DONE | OK << 2, f"DESC{d}_STATUS {status:#x}"
+    env.check_clean()
