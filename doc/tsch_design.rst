@@ -707,9 +707,10 @@ instant or a slot start) and the instant of the sequencer. Each comparator
 subtracts the instant from network time and registers three flags of the
 difference: at or above zero, −1 and −2. In the next cycle the instant is
 reached when the first flag is set, or when network time has advanced by at
-least one or two ticks from the −1 or −2 case. A strobe therefore comes in
-the first cycle in which the instant is reached, and the 48-bit subtraction
-stays off the event path. The flags describe the instant of the previous
+least one or two ticks from the −1 or −2 case. A slot start therefore fires
+in the first cycle c in which its instant is reached, and the 48-bit
+subtraction stays off the event path. The prefetch strobe is registered once
+more and comes in P = c + 1. The flags describe the instant of the previous
 cycle, so an instant is watched from the second cycle after it is written,
 and one that is already reached then fires in that cycle. No strobe is
 raised in a cycle in which ``tsu_tsch_step`` is high.
@@ -778,11 +779,14 @@ ASN at START_ASN and the slot start at START_TIME.
 
    * - rule
      - cycle
-   * - slot start strobe, prefetch strobe
+   * - slot start strobe
      - the first cycle c in which the instant is reached, from the second
        cycle after the instant is computed
+   * - prefetch strobe
+     - P = c + 1, with c found as for a slot start, and none when a step
+       strobe is high in P
    * - first prefetch
-     - the first cycle in which its instant is reached and
+     - the cycle after the first cycle in which its instant is reached and
        ``sched_slot_ready`` is high
    * - new ASN and slot start on ``slot_all_state``
      - c + 1
@@ -808,8 +812,8 @@ ASN at START_ASN and the slot start at START_TIME.
 A stop command while running suppresses later prefetch strobes and ends the
 schedule in the cycle in which the next slot start is reached, with the stop
 strobe and without a slot start strobe. A stop command in a slot start cycle
-applies to the slot that starts, and one in a prefetch cycle lets that
-prefetch through. A stop command while pending stops the schedule in its own
+applies to the slot that starts. A stop command in c or earlier withdraws the
+prefetch of P, and one in P lets it through. A stop command while pending stops the schedule in its own
 cycle.
 
 Area
@@ -945,7 +949,9 @@ Unit tests
 dv/unit/tsch_sched runs the scheduler with cty_tsch_slot, a network time
 model and a RAM model whose grant stalls at random, and compares every
 prefetch cell, slot start and error with a Python model of the walker and
-cell rules. Its twelve tests cover the walk and its read timing, the start
+cell rules. It checks every prefetch in the cycle after the first one in
+which network time has reached the instant. Its tests cover the walk and its
+read timing, the prefetch cycle against a stop or a step, the start
 index in the middle and at the list ends, a wrong index, the range errors,
 cell priority, a bank swap, enable, resize and L changes while running, random
 schedules, start and stop, and the instants of the sequencer.

@@ -125,6 +125,8 @@ module cty_tsch_slot
   logic         [   STEP_W-1:0] step_q;
   logic         [   STEP_W-1:0] step_d;
   logic                         stopping_q;
+  logic                         stopping_d;
+  logic                         prefetch_q;
   logic                         start_check_q;
   logic                         event_written_q;
   logic                         seq_done_q;
@@ -293,6 +295,10 @@ module cty_tsch_slot
       mode_d  = MODE_IDLE;
       phase_d = PHASE_IDLE;
     end
+
+    stopping_d = stopping_q;
+    if (mode_d == MODE_IDLE) stopping_d = 1'b0;
+    else if (regs_slot_cmd.stop && ((mode_q == MODE_RUNNING) || start_fire)) stopping_d = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,14 +306,17 @@ module cty_tsch_slot
       mode_q          <= MODE_IDLE;
       phase_q         <= PHASE_IDLE;
       stopping_q      <= 1'b0;
+      prefetch_q      <= 1'b0;
       start_check_q   <= 1'b0;
       event_written_q <= 1'b0;
     end else begin
       mode_q          <= mode_d;
       phase_q         <= phase_d;
+      stopping_q      <= stopping_d;
       event_written_q <= event_en;
-      if (mode_d == MODE_IDLE) stopping_q <= 1'b0;
-      else if (regs_slot_cmd.stop && ((mode_q == MODE_RUNNING) || start_fire)) stopping_q <= 1'b1;
+      // Delay the prefetch by one cycle, to P = c + 1; a stop that arrives
+      // before P withdraws it, and a step in P drops it
+      prefetch_q      <= prefetch_fire && !stopping_d && (mode_d != MODE_IDLE);
       if (slot_finish && (phase_q == PHASE_NEXT)) start_check_q <= 1'b1;
       else if (!event_written_q) start_check_q <= 1'b0;
     end
@@ -580,7 +589,7 @@ module cty_tsch_slot
     slot_all_state.slot_start = slot_start_q;
 
     slot_all_events.slot_start = slot_begin;
-    slot_all_events.prefetch = prefetch_fire && !stopping_q;
+    slot_all_events.prefetch = prefetch_q && !time_lost;
     slot_all_events.time_lost = time_lost;
     slot_all_events.stopped = stop_now;
 

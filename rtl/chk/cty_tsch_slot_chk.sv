@@ -19,7 +19,8 @@ module cty_tsch_slot_chk
     input mod_ans_t          slot_sched_mod,
     input slot_state_t       slot_all_state,
     input slot_events_t      slot_all_events,
-    input nt_t               event_q
+    input nt_t               event_q,
+    input logic              prefetch_fire
 );
 
   // Qualify the properties with a sampled reset
@@ -148,9 +149,16 @@ module cty_tsch_slot_chk
       slot_length
   )));
 
+  // Prefetch in the cycle after the one that first finds its instant reached
   a_prefetch_reached :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      slot_all_events.prefetch |-> !start_diff[NT_W-1]);
+      prefetch_fire |-> !start_diff[NT_W-1]);
+
+  a_prefetch_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_all_events.prefetch |-> $past(
+      prefetch_fire
+  ) && !start_diff_past[NT_W-1]);
 
   a_started :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -195,5 +203,6 @@ bind cty_tsch_slot cty_tsch_slot_chk u_cty_tsch_slot_chk (
     .slot_all_state       (slot_all_state),
     .slot_all_events      (slot_all_events),
     .slot_regs_events     (slot_regs_events),
-    .event_q              (event_q)
+    .event_q              (event_q),
+    .prefetch_fire        (prefetch_fire)
 );

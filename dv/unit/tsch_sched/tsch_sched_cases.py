@@ -234,7 +234,9 @@ class Bench:
         self.offer = (0, 0, 0)
         self.offer_mode = "random"
         self.nt_prev = 0
+        self.nt_prev2 = 0
         self.ready_prev = 0
+        self.ready_prev2 = 0
         self.next_start = None
         self.first_prefetch_done = False
         self.start_asn = 0
@@ -386,7 +388,9 @@ class Bench:
             self.check_prefetch(nt, running, pending, ready)
         elif int(dut.cell_valid.value):
             self.fail("cell valid outside a prefetch cycle")
+        self.nt_prev2 = self.nt_prev
         self.nt_prev = nt
+        self.ready_prev2 = self.ready_prev
         self.ready_prev = ready
         self.step = step
 
@@ -399,11 +403,15 @@ class Bench:
         self.last_slot_cycle = self.now
 
     def check_prefetch(self, nt, running, pending, ready):
+        # P is the cycle after c, the first cycle in which nt has reached the
+        # instant (or, for the first prefetch, in which the scheduler is ready)
         target = self.asn + 1 if running else self.asn
         instant = (self.next_start - self.us_ticks * self.prefetch) % NT_MOD
-        first_at_ready = pending and ready and self.ready_prev == 0
-        if not reached(nt, instant) or (reached(self.nt_prev, instant) and not first_at_ready):
-            self.fail(f"prefetch at nt {nt} (previous {self.nt_prev}), instant {instant}")
+        first_at_ready = pending and self.ready_prev and self.ready_prev2 == 0
+        if not reached(self.nt_prev, instant) or (reached(self.nt_prev2, instant)
+                                                  and not first_at_ready):
+            self.fail(f"prefetch at nt {nt} (before {self.nt_prev}, {self.nt_prev2}), "
+                      f"instant {instant}")
         if not ready:
             self.fail("prefetch before the scheduler is ready")
         got = self.read_cell()
@@ -601,6 +609,69 @@ async def test_walk_timing(dut):
         spacing = [b[0] - a[0] for a, b in zip(reads, reads[1:]) if b[0] - a[0] < 50]
         if spacing and min(spacing) < 4:
             bench.fail(f"reads {spacing} cycles apart")
+    bench.check()
+
+
+@cocotb.test()
+async def test_prefetch_cycle(dut):
+    """The prefetch comes in c + 1; a stop in c withdraws it, a stop in P does not, a step in P does."""
+    bench = Bench(dut, seed=16, stall=0.0, slow_time=0.0, fast_time=0.0)
+    await bench.start()
+    links = [Link(0, 0, tx=True, nbr=NBR_ANY)]
+    bench.frames[0] = Frame(1, links)
+    bench.frames[1] = Frame(1, enable=False)
+    await bench.write_bank(0, 0, links)
+
+    async def near_prefetch(cycles_before_c):
+        """Return with the next pulse landing that many cycles before c (-1 is P)."""
+        await bench.wait_slot_start()
+        instant = (bench.next_start - bench.us_ticks * bench.prefetch) % NT_MOD
+        await bench.cycles(signed48(instant - bench.nt_prev) - 1 - cycles_before_c)
+        return bench.now
+
+    async def stopped_after(cycles):
+        for _ in range(cycles):
+            await bench.cycle()
+            if not any(bench.live):
+                return True
+        return False
+
+    dut._log.info("stop command in c")
+    await bench.run(30)
+    await bench.slots(2)
+    c = await near_prefetch(0)
+    count = len(bench.prefetches)
+    bench.pulse("cmd_stop")
+    if not await stopped_after(bench.length + 10):
+        bench.fail("the schedule did not stop at the slot end")
+    if len(bench.prefetches) != count:
+        bench.fail(f"prefetch at {bench.prefetches[count:]} after a stop in c = {c}")
+
+    dut._log.info("stop command in P")
+    await bench.cycles(20)
+    await bench.run(40)
+    await bench.slots(2)
+    p = await near_prefetch(-1)
+    count = len(bench.prefetches)
+    bench.pulse("cmd_stop")
+    if not await stopped_after(bench.length + 10):
+        bench.fail("the schedule did not stop at the slot end")
+    if [cycle for cycle, *_ in bench.prefetches[count:]] != [p]:
+        bench.fail(f"prefetches {bench.prefetches[count:]} with a stop in P = {p}")
+
+    dut._log.info("step in P")
+    await bench.cycles(20)
+    await bench.run(50)
+    await bench.slots(2)
+    c = await near_prefetch(0)
+    count = len(bench.prefetches)
+    bench.events = []
+    bench.pulse("nt_load")
+    bench.pulse("nt_value", (bench.nt_prev + 2) % NT_MOD, clear=False)
+    await bench.cycles(3)
+    if (c + 1, "ev_time_lost") not in bench.events or len(bench.prefetches) != count:
+        bench.fail(f"step in P = {c + 1}: events {bench.events}, "
+                   f"prefetches {bench.prefetches[count:]}")
     bench.check()
 
 
