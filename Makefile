@@ -1,4 +1,4 @@
-# Clarity-TSU build and check targets
+# Clarity-TSU and Clarity-TSCH build and check targets
 
 SHELL      := /bin/bash
 PYTHON     ?= python3
@@ -7,6 +7,9 @@ JOBS       ?= $(shell nproc)
 TOP        := cty_tsu
 RTL        := $(shell cat rtl/cty_tsu.f)
 CHK        := $(shell cat rtl/chk/cty_chk.f)
+TSCH_TOP   := cty_tsch
+TSCH_RTL   := $(shell cat rtl/cty_tsch.f)
+TSCH_CHK   := $(shell cat rtl/chk/cty_tsch_chk.f)
 VLT        := rtl/lint.vlt
 PDK_ROOT   ?= /opt/pdk
 CELL_LIB   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
@@ -24,18 +27,23 @@ all: lint elab test
 ci:
 	bash .ci/run
 
-# Lint the design alone and the design with its checkers
+# Lint each block alone and with its checkers
 lint:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT) $(RTL)
 	verilator --lint-only -Wall --assert --top-module $(TOP) $(VLT) $(RTL) $(CHK)
 	slang --top $(TOP) -Wextra -Werror $(RTL)
 	slang --top $(TOP) -Wextra -Werror $(RTL) $(CHK)
+	verilator --lint-only -Wall --top-module $(TSCH_TOP) $(VLT) $(TSCH_RTL)
+	verilator --lint-only -Wall --assert --top-module $(TSCH_TOP) $(VLT) $(TSCH_RTL) $(TSCH_CHK)
+	slang --top $(TSCH_TOP) -Wextra -Werror $(TSCH_RTL)
+	slang --top $(TSCH_TOP) -Wextra -Werror $(TSCH_RTL) $(TSCH_CHK)
 
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -p "read_slang --top $(TOP) $(RTL); script syn/elab.ys"
+	yosys -q -l $(BUILD)/elab/elab.log -p "read_slang --top $(TOP) $(RTL); hierarchy -check -top $(TOP); script syn/elab.ys"
+	yosys -q -l $(BUILD)/elab/elab_tsch.log -p "read_slang --top $(TSCH_TOP) $(TSCH_RTL); hierarchy -check -top $(TSCH_TOP); script syn/elab.ys"
 
 test:
 	@mkdir -p $(BUILD)

@@ -1,6 +1,5 @@
 # Elaboration checks
 
-hierarchy -check -top cty_tsu
 proc
 opt_clean
 
