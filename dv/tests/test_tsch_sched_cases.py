@@ -42,6 +42,21 @@ FREE_COMMAND = 1 << 31
 
 
 # Helpers
+class Soft:
+    """Mismatches that let the rest of a test run; the test fails at the end if any were seen."""
+
+    def __init__(self, log):
+        self.log, self.failures = log, []
+
+    def expect(self, condition, message):
+        if not condition:
+            self.log.error("mismatch: %s", message)
+            self.failures.append(message)
+
+    def check(self):
+        assert not self.failures, "; ".join(self.failures)
+
+
 def rise_edge(node, instant):
     """Edge that ends the first cycle of an output that instant controls."""
     return first_cycle_reached(node, instant) + 2
@@ -533,6 +548,7 @@ async def test_steps_and_late_slots(dut):
     await node.set_hopping([4])
     await node.set_slotframe(0, 1, [Link(0, 0, rx=True)])
     log = EdgeLog(node)
+    soft = Soft(dut._log)
 
     dut._log.info("step while the start is pending")
     start_time = (node.nt_of_fs(now_fs()) + 5000) & NT_MASK
@@ -560,7 +576,8 @@ async def test_steps_and_late_slots(dut):
     falls = [edge for edge in log.falls if edge >= step_edge]
     assert falls and falls[0] <= step_edge + 3, f"rx_on fell at {falls[:1]}, the step was at edge {step_edge + 1}"
     status = await node.irq_status()
-    assert status == irq_mask("STARTED", "TIME_LOST"), f"IRQ_STATUS {status_irqs(status)}"
+    soft.expect(status == irq_mask("STARTED", "TIME_LOST"),
+                f"IRQ_STATUS {status_irqs(status)} after a step in an RX window, expected STARTED and TIME_LOST")
     assert await node.read("CTRL") & 1 == 0 and await node.read("STATUS") & 3 == 0
     rises = len(log.rises)
     await node.cycles(tmpl.slot_ticks * 2)
@@ -594,6 +611,7 @@ async def test_steps_and_late_slots(dut):
     assert await node.read("CTRL") & 1 == 0 and await node.read("STATUS") & 3 == 0
     assert len(log.rises) == rises
     env.check_clean()
+    soft.check()
 
 
 # RUN cleared in each phase of a slot
@@ -765,6 +783,7 @@ async def test_scan_and_join(dut):
     """Scan while stopped, RUN refused before lock, and a join from a beacon received after lock."""
     env = await start_env(dut, seed=71, nodes=2)
     joiner, parent = env.nodes
+    soft = Soft(dut._log)
     tmpl = await configure(joiner)
     await configure(parent)
     hops = [6, 13, 2]
@@ -835,7 +854,8 @@ async def test_scan_and_join(dut):
     t = meta["sfd_time"]
     s = (t - tmpl.us_ticks * tmpl.tx_offset) & NT_MASK
     dut._log.info("beacon of ASN %#x, SFD time %#x, channel %d", a, t, meta["channel"])
-    assert meta["channel"] == channel_of(a, hops, 3, 0)
+    soft.expect(meta["channel"] == channel_of(a, hops, 3, 0),
+                f"scan metadata CHANNEL {meta['channel']}, the beacon came on SCAN_CHANNEL {channel_of(a, hops, 3, 0)}")
 
     # start per the integration guide
     now = joiner.nt_of_fs(now_fs())
@@ -874,6 +894,7 @@ async def test_scan_and_join(dut):
     dut._log.info("joined at ASN %#x, the parent's frame of ASN %#x acknowledged in the joiner's cell",
                   start_asn, meta["asn"])
     env.check_clean()
+    soft.check()
 
 
 # TSU frames
@@ -1099,8 +1120,9 @@ async def test_reset_mid_traffic(dut):
     assert offer.abort_edge is None, "TSU frame refused in a SYNC TX cell"
     await reset_node(env, a)
     assert a.tsu.current is None and not int(a.h["tsch_tsu_tx_ready"].value)
-    asn, _ = await next_slot(b)
+    asn, start = await next_slot(b)
     await bring_up(a, asn)
+    await a.wait_nt(start, 100)
     offer = a.tsu.offer(tsu_frame(0x45))
     await a.tsu.wait_done()
     assert offer.abort_edge is None and offer.start_edge is not None, "TSU frame not sent after the reset"
