@@ -621,9 +621,13 @@ Each queue keeps BE (three bits, since values above 7 act as 7) and its
 window (seven bits) in one gated group. The group loads, in this order of
 priority, the reset values on a neighbor write, MIN_BE and 0 after SENT or
 ACK_OK, the raised BE and a fresh draw after a failure on a shared cell, and
-the window minus one in the countdown of P. The countdown needs one
-decrementer per queue, because a shared cell to 15 counts down every queue
-at once.
+the window minus one in the countdown of P. The scheduler names the queues
+to count down in ``sched_txq_cell.countdown``, from every candidate of the
+next slot with the TX and SHARED options, whichever cell it chooses. A named
+queue counts down when it has a QUEUED descriptor and a nonzero window at the
+start of P, so a LOCKED head alone keeps its window. The countdown needs one
+decrementer per queue, because a shared link to 15 counts down every queue
+at once, and a queue named by two candidates counts down once.
 
 The LFSR can take two steps in one cycle: the first for an outcome draw and
 the second for a TSU offer. A draw masks the low seven bits of the new state
@@ -936,6 +940,11 @@ HOP_LIST at the candidate's hopping index, read in the prefetch cycle. The
 cell's valid bit is high only in the prefetch cycle and only with a
 candidate.
 
+In the same cycle, ``sched_txq_cell.countdown`` has a bit for each queue
+(neighbor index 0 to 7, and bit 8 for broadcast) that a candidate with the
+TX and SHARED options serves, from all candidates of both slotframes. A link
+to 15 sets all nine bits. The queue unit decides which of them count down.
+
 Area
 ~~~~
 
@@ -948,10 +957,11 @@ Unit tests
 
 dv/unit/tsch_sched runs the scheduler with cty_tsch_slot, a network time
 model and a RAM model whose grant stalls at random, and compares every
-prefetch cell, slot start and error with a Python model of the walker and
-cell rules. It checks every prefetch in the cycle after the first one in
+prefetch cell and countdown, slot start and error with a Python model of the
+walker and cell rules. It checks every prefetch in the cycle after the first one in
 which network time has reached the instant. Its tests cover the walk and its
 read timing, the prefetch cycle against a stop or a step, the start
 index in the middle and at the list ends, a wrong index, the range errors,
-cell priority, a bank swap, enable, resize and L changes while running, random
+cell priority, the countdown of a shared link that is not chosen, a bank
+swap, enable, resize and L changes while running, random
 schedules, start and stop, and the instants of the sequencer.

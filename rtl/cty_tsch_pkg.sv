@@ -224,8 +224,10 @@ package cty_tsch_pkg;
     logic             tsu_eligible;
   } txq_offer_t;
 
-  // Cell chosen at the prefetch instant for the next slot
+  // Cell chosen at the prefetch instant for the next slot, with the queues
+  // whose backoff windows the candidates of that slot count down
   typedef struct packed {
+    logic [NUM_NBR:0]     countdown;
     logic                 valid;
     logic                 slotframe;
     logic                 tx;

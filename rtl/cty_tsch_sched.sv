@@ -704,19 +704,25 @@ module cty_tsch_sched
   logic  [CAND_TOTAL-1:0] rank_any;
   logic  [    PICK_W-1:0] pick;
   cand_t                  chosen;
+  logic  [     NUM_NBR:0] countdown;
 
   always_comb begin
+    countdown = '0;
     for (int sf = 0; sf < NUM_SLOTFRAMES; sf++) begin
       for (int k = 0; k < CAND_MAX; k++) begin
         logic [NUM_NBR:0] served;
         logic             host;
         logic             listed;
+        listed = done_q[sf] && cand_valid_q[sf][k];
         if (cand_q[sf][k].neighbor == NBR_ANY) served = '1;
         else served = (NUM_NBR + 1)'(1) << cand_q[sf][k].neighbor[NBR_W-2:0];
+
+        // Count down every queue that a shared TX candidate serves
+        if (listed && cand_q[sf][k].tx && cand_q[sf][k].shared) countdown = countdown | served;
+
         served = served & txq_sched_offer.ready;
         if (cand_q[sf][k].shared) served = served & txq_sched_offer.window_zero;
         host = |served;
-        listed = done_q[sf] && cand_valid_q[sf][k];
         rank_any[sf*CAND_MAX+k] = listed;
         rank_frame[sf*CAND_MAX+k] = listed && cand_q[sf][k].tx &&
             (host || (cand_q[sf][k].sync && txq_sched_offer.tsu_eligible));
@@ -736,6 +742,7 @@ module cty_tsch_sched
       end
     end
 
+    sched_txq_cell.countdown = slot_all_events.prefetch ? countdown : '0;
     sched_txq_cell.valid = slot_all_events.prefetch && (rank_any != '0);
     sched_txq_cell.slotframe = pick >= PICK_W'(CAND_MAX);
     sched_txq_cell.tx = chosen.tx;

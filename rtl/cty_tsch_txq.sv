@@ -247,10 +247,12 @@ module cty_tsch_txq
       if (lock[d]) lock_index = DESC_IDX_W'(d);
     end
 
-    // Count down the windows of a shared TX cell
-    countdown = (tx_cell && sched_txq_cell.shared) ? (served & has_queued & ~window_zero) : '0;
+    // Count down the windows that the candidates of the slot ask for
+    countdown = prefetch ? (sched_txq_cell.countdown & has_queued & ~window_zero) : '0;
 
+    // Keep the countdown out of the plan, which the sequencer reads
     plan_d.slot_cell = sched_txq_cell;
+    plan_d.slot_cell.countdown = '0;
     plan_d.frame = tsu_grant || (lock != '0);
     plan_d.tsu = tsu_grant;
     plan_d.desc = lock_index;

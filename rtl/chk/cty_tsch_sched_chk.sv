@@ -74,6 +74,18 @@ module cty_tsch_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sched_txq_cell.valid |-> slot_all_events.prefetch);
 
+  // Ask for a countdown only in a prefetch cycle, and always for the queues
+  // of a chosen shared TX cell
+  a_countdown_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (sched_txq_cell.countdown != '0) |-> slot_all_events.prefetch);
+
+  a_countdown_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      sched_txq_cell.valid && sched_txq_cell.tx && sched_txq_cell.shared |->
+      ((sched_txq_cell.neighbor == NBR_ANY) ? (&sched_txq_cell.countdown) :
+       sched_txq_cell.countdown[{1'b0, sched_txq_cell.neighbor[NBR_W-2:0]}]));
+
   a_prefetch_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       slot_all_events.prefetch |-> sched_slot_ready);

@@ -34,6 +34,7 @@ module cty_tsch_txq_chk
     input logic                        free_accept,
     input logic         [  LFSR_W-1:0] lfsr,
     input logic         [   NUM_NBR:0] backoff_en,
+    input logic         [   NUM_NBR:0] countdown,
     input logic                        tsu_waiting,
     input logic         [WINDOW_W-1:0] tsu_window,
     input logic         [  HOLD_W-1:0] tsu_hold
@@ -68,6 +69,7 @@ module cty_tsch_txq_chk
   logic [NUM_DESC-1:0] in_queue;
   logic [NUM_DESC-1:0] out_here;
   logic [  QUEUES-1:0] offer_expected;
+  logic [  QUEUES-1:0] queued;
   logic [    BE_W-1:0] be             [QUEUES];
   logic [WINDOW_W-1:0] window         [QUEUES];
   logic [         2:0] locked_count;
@@ -89,6 +91,13 @@ module cty_tsch_txq_chk
     be[NUM_NBR] = txq_regs_nbr_any.be;
     window[NUM_NBR] = txq_regs_nbr_any.window;
     offer_expected = '0;
+    queued = '0;
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if ((txq_all_desc[d].state == DESC_QUEUED) && (txq_all_desc[d].neighbor == NBR_ANY))
+        queued[NUM_NBR] = 1'b1;
+      else if (txq_all_desc[d].state == DESC_QUEUED)
+        queued[{1'b0, txq_all_desc[d].neighbor[NBR_W-2:0]}] = 1'b1;
+    end
     for (int d = 0; d < NUM_DESC; d++) begin
       logic head;
       head = txq_all_desc[d].state == DESC_QUEUED;
@@ -358,6 +367,13 @@ module cty_tsch_txq_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         txq_sched_offer.window_zero[q] == (window[q] == '0));
 
+    // Count down only a nonzero window that a candidate asks for, from a queue
+    // with a QUEUED descriptor
+    a_countdown_asked :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        countdown[q] |-> slot_all_events.prefetch && sched_txq_cell.countdown[q] &&
+        (window[q] != '0) && queued[q]);
+
     if (q < NUM_NBR) begin : g_write
       a_write_resets :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -406,6 +422,7 @@ bind cty_tsch_txq cty_tsch_txq_chk u_cty_tsch_txq_chk (
     .free_accept          (free_accept),
     .lfsr                 (lfsr_q),
     .backoff_en           (backoff_en),
+    .countdown            (countdown),
     .tsu_waiting          (tsu_wait_q),
     .tsu_window           (tsu_window_q),
     .tsu_hold             (tsu_hold_q)

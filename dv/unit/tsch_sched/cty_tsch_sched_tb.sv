@@ -84,6 +84,7 @@ module cty_tsch_sched_tb
     output logic                           cell_sync,
     output logic      [         NBR_W-1:0] cell_neighbor,
     output logic      [     CHANNEL_W-1:0] cell_channel,
+    output logic      [         NUM_NBR:0] cell_countdown,
     output logic      [NUM_SLOTFRAMES-1:0] sf_active,
     output logic      [NUM_SLOTFRAMES-1:0] sf_bank,
     output logic      [NUM_SLOTFRAMES-1:0] sf_swap_pending,
@@ -234,6 +235,7 @@ module cty_tsch_sched_tb
     cell_sync = next_cell.sync;
     cell_neighbor = next_cell.neighbor;
     cell_channel = next_cell.channel;
+    cell_countdown = next_cell.countdown;
     sf_active = status.active;
     sf_bank = status.bank;
     sf_swap_pending = status.swap_pending;

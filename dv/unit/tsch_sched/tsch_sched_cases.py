@@ -193,6 +193,15 @@ class ScheduleModel:
             self.next_walk += 1
         return self.walks[target]
 
+    def countdown(self, target):
+        """Queues (bit 8 for broadcast) that the shared TX candidates of target serve."""
+        mask = 0
+        for cands in self.candidates(target):
+            for link, _ in cands:
+                if link.tx and link.shared:
+                    mask |= 0x1FF if link.nbr == NBR_ANY else 1 << link.nbr
+        return mask
+
     def pick(self, target, offer):
         ready, window_zero, tsu = offer
         entries = [(sf, link, hop) for sf, cands in enumerate(self.candidates(target))
@@ -386,8 +395,8 @@ class Bench:
             self.check_slot_start(nt, pending)
         if ev_prefetch:
             self.check_prefetch(nt, running, pending, ready)
-        elif int(dut.cell_valid.value):
-            self.fail("cell valid outside a prefetch cycle")
+        elif int(dut.cell_valid.value) or int(dut.cell_countdown.value):
+            self.fail("cell valid or countdown outside a prefetch cycle")
         self.nt_prev2 = self.nt_prev
         self.nt_prev = nt
         self.ready_prev2 = self.ready_prev
@@ -425,6 +434,10 @@ class Bench:
         self.prefetches.append((self.now, target, got, want_cell))
         if got != want_cell:
             self.fail(f"slot {target}: cell {got}, expected {want_cell} offer {self.offer}")
+        countdown = int(self.dut.cell_countdown.value)
+        if countdown != self.model.countdown(target):
+            self.fail(f"slot {target}: countdown {countdown:#x}, "
+                      f"expected {self.model.countdown(target):#x}")
 
     def read_cell(self):
         dut = self.dut
@@ -809,6 +822,33 @@ async def test_priority(dut):
     for i in range(24):
         await bench.wait_slot_start()
         bench.offer = offers[i % len(offers)]
+    bench.check()
+
+
+@cocotb.test()
+async def test_countdown_candidates(dut):
+    """Every shared TX candidate asks for its countdown, whichever cell is chosen."""
+    bench = Bench(dut, seed=17)
+    await bench.start()
+    sf0 = [Link(0, 0, rx=True), Link(1, 0, tx=True, nbr=2), Link(1, 1, tx=True, shared=True,
+                                                                  nbr=5)]
+    sf1 = [Link(0, 1, tx=True, shared=True, nbr=NBR_ANY), Link(1, 0, tx=True, shared=True,
+                                                                nbr=5)]
+    hop_config(bench, 2, seed=7)
+    bench.frames[0] = Frame(2, sf0, start_index=0)
+    bench.frames[1] = Frame(2, sf1, start_index=0)
+    await bench.write_bank(0, 0, sf0)
+    await bench.write_bank(1, 0, sf1)
+    bench.offer_mode = "fixed"
+    bench.offer = (0, 0, 0)
+    await bench.run(200)
+    await bench.slots(8)
+    # The monitor compares every countdown with the model; here the cell of
+    # counter 0 is the RX link while the shared link to 15 counts down all
+    rx_slots = [p for p in bench.prefetches if p[1] % 2 == 0]
+    dut._log.info("cells of counter 0: %s", [p[2] for p in rx_slots])
+    if not rx_slots or any(p[2] is None or not p[2][2] for p in rx_slots):
+        bench.fail(f"counter 0 did not choose the RX link: {rx_slots}")
     bench.check()
 
 

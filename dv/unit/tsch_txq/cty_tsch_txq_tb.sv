@@ -43,6 +43,7 @@ module cty_tsch_txq_tb
     input logic                 cell_sync,
     input logic [    NBR_W-1:0] cell_neighbor,
     input logic [CHANNEL_W-1:0] cell_channel,
+    input logic [    NUM_NBR:0] cell_countdown,
 
     // Outcome from the sequencer
     input logic                  out_valid,
@@ -61,15 +62,15 @@ module cty_tsch_txq_tb
     input logic [       DSN_W-1:0] rec_dsn,
 
     // Offer and plan
-    output logic [     NUM_NBR:0] offer_ready,
-    output logic [     NUM_NBR:0] offer_window_zero,
-    output logic                  offer_tsu_eligible,
-    output logic                  plan_valid,
-    output logic [          13:0] plan_cell,
-    output logic                  plan_frame,
-    output logic                  plan_tsu,
-    output logic [DESC_IDX_W-1:0] plan_desc,
-    output logic                  tsu_abort,
+    output logic  [     NUM_NBR:0] offer_ready,
+    output logic  [     NUM_NBR:0] offer_window_zero,
+    output logic                   offer_tsu_eligible,
+    output logic                   plan_valid,
+    output cell_t                  plan_cell,
+    output logic                   plan_frame,
+    output logic                   plan_tsu,
+    output logic  [DESC_IDX_W-1:0] plan_desc,
+    output logic                   tsu_abort,
 
     // Duplicate answer
     output logic             dup_known,
@@ -138,6 +139,7 @@ module cty_tsch_txq_tb
         stopped: ev_stopped
     };
     sched_txq_cell = '{
+        countdown: cell_countdown,
         valid: cell_valid,
         slotframe: cell_slotframe,
         tx: cell_tx,

@@ -63,14 +63,25 @@ class Cell:
     channel: int = 0
     slotframe: int = 0
     valid: bool = True
+    # Queues that the candidates of the slot count down; None gives those of
+    # this cell alone
+    countdown: int = None
 
     def bits(self):
+        """The cell as the plan carries it, without the countdown."""
         return (int(self.valid) << 13 | self.slotframe << 12 | int(self.tx) << 11
                 | int(self.rx) << 10 | int(self.shared) << 9 | int(self.sync) << 8
                 | self.neighbor << 4 | self.channel)
 
     def served(self):
         return set(range(QUEUES)) if self.neighbor == NBR_ANY else {self.neighbor & 7}
+
+    def countdown_mask(self):
+        if self.countdown is not None:
+            return self.countdown
+        if self.valid and self.tx and self.shared:
+            return sum(1 << q for q in self.served())
+        return 0
 
 
 @dataclass
@@ -221,12 +232,15 @@ class TxqModel:
                             and (not cell.shared or self.entry[q].window == 0)]
                 if eligible:
                     lock = min(eligible, key=lambda d: self.desc[d].order)
-            if cell.shared:
-                for q in served:
-                    queued = any(desc.state == QUEUED and queue_of(desc.neighbor) == q
-                                 for desc in self.desc)
-                    if queued and self.entry[q].window > 0:
-                        countdown.add(q)
+
+        # Every shared TX candidate of the slot counts down the queues it serves
+        if inp.prefetch:
+            mask = cell.countdown_mask()
+            for q in range(QUEUES):
+                queued = any(desc.state == QUEUED and queue_of(desc.neighbor) == q
+                             for desc in self.desc)
+                if mask >> q & 1 and queued and self.entry[q].window > 0:
+                    countdown.add(q)
 
         # Host command, judged on the state at the start of the cycle
         queue_cmd = None
@@ -423,7 +437,8 @@ class Bench:
                      "cmd_asn_offset", "nbr_write", "nbr_index", "nbr_key", "nbr_valid",
                      "ev_slot_start", "ev_prefetch", "ev_time_lost", "ev_stopped",
                      "cell_valid", "cell_slotframe", "cell_tx", "cell_rx", "cell_shared",
-                     "cell_sync", "cell_neighbor", "cell_channel", "out_valid", "out_tsu",
+                     "cell_sync", "cell_neighbor", "cell_channel", "cell_countdown",
+                     "out_valid", "out_tsu",
                      "out_desc", "out_shared", "out_kind", "out_corr", "dup_valid", "dup_key",
                      "dup_dsn", "rec_valid", "rec_index", "rec_dsn"):
             getattr(dut, name).value = 0
@@ -481,6 +496,7 @@ class Bench:
             dut.cell_sync.value = int(c.sync)
             dut.cell_neighbor.value = c.neighbor
             dut.cell_channel.value = c.channel
+            dut.cell_countdown.value = c.countdown_mask()
         dut.dup_valid.value = 1
         dut.dup_key.value = inp.dup[0]
         dut.dup_dsn.value = inp.dup[1]
@@ -936,6 +952,49 @@ async def test_countdown(dut):
 
 
 @cocotb.test()
+async def test_countdown_candidates(dut):
+    """The countdown follows every shared TX candidate, not the chosen cell."""
+    bench = await setup(dut, seed=3)
+    bench.cfg.max_retries = 15
+    await bench.queue(0, 15)
+    await bench.queue(1, 1)
+    await bench.raise_window(0, 15, 3)
+    await bench.raise_window(1, 1, 4)
+    before = [bench.window(q) for q in range(QUEUES)]
+    dut._log.info(f"windows {before}")
+
+    dut._log.info("an RX cell is chosen while a shared TX link to 15 is a candidate")
+    plan = await bench.prefetch(Cell(rx=True, countdown=0x1FF))
+    assert not plan.frame
+    after = [bench.window(q) for q in range(QUEUES)]
+    assert after[8] == before[8] - 1 and after[1] == before[1] - 1, (before, after)
+    assert after[0] == 0 and after[2:8] == before[2:8]
+
+    dut._log.info("no candidate, no countdown")
+    await bench.prefetch(Cell(valid=False, countdown=0))
+    assert [bench.window(q) for q in range(QUEUES)] == after
+
+    dut._log.info("two candidates serving one queue count it down once")
+    plan = await bench.prefetch(Cell(tx=True, shared=True, neighbor=1, countdown=0x1FF))
+    final = [bench.window(q) for q in range(QUEUES)]
+    assert final[1] == after[1] - 1 and final[8] == after[8] - 1, (after, final)
+
+    dut._log.info("a dedicated TX cell that locks the head still counts its queue down")
+    await bench.queue(2, 1)
+    window = bench.window(1)
+    plan = await bench.prefetch(Cell(tx=True, neighbor=1, countdown=1 << 1))
+    assert plan.frame and plan.desc == 1 and bench.state(1) == LOCKED
+    assert window > 1 and bench.window(1) == window - 1
+    dut._log.info("a queue whose only descriptor is LOCKED does not count")
+    await bench.cycle(cmd=("free", 2))
+    window = bench.window(1)
+    await bench.prefetch(Cell(rx=True, countdown=1 << 1))
+    assert bench.window(1) == window
+    await bench.cycle(outcome=Outcome(1, NOT_SENT))
+    await bench.idle(2)
+
+
+@cocotb.test()
 async def test_requests_that_meet(dut):
     """The same-cycle rules of the specification's "Requests that meet"."""
     bench = await setup(dut)
@@ -1186,11 +1245,17 @@ class Driver:
         self.keys = [0x10, 0x11, 0x12, 0x2222]
 
     def random_cell(self):
+        """The chosen cell, and the countdown of it and of other candidates."""
         rng = self.rng
-        return Cell(valid=rng.random() < 0.9, tx=rng.random() < 0.7, rx=rng.random() < 0.5,
+        cell = Cell(valid=rng.random() < 0.9, tx=rng.random() < 0.7, rx=rng.random() < 0.5,
                     shared=rng.random() < 0.5, sync=rng.random() < 0.3,
                     neighbor=rng.choice((0, 1, 2, 15, 15)), channel=rng.randrange(16),
                     slotframe=rng.randrange(2))
+        others = 0
+        if cell.valid and rng.random() < 0.4:
+            others = rng.choice((0x1FF, 1 << rng.randrange(QUEUES), rng.getrandbits(QUEUES)))
+        cell.countdown = Cell.countdown_mask(cell) | others
+        return cell
 
     def random_cmd(self):
         """Mostly commands that are accepted: QUEUE of a FREE and FREE of a DONE descriptor."""
