@@ -905,8 +905,8 @@ def tsu_frame(seq):
 
 
 @cocotb.test(**TIMEOUT)
-async def test_tsu_frames(dut):
-    """TSU frames refused while stopped, scanning and without a SYNC cell, granted after their window."""
+async def test_tsu_frames_refused(dut):
+    """TSU frames refused at once while stopped and scanning, and after SYNC_HOLD_MAX slots without a SYNC cell."""
     env = await start_env(dut, seed=81)
     node = env.nodes[0]
     tmpl = await configure(node)
@@ -953,10 +953,36 @@ async def test_tsu_frames(dut):
         f"no SYNC cell: refused at edge {offer.abort_edge}, model {kind} at edge {edge} (plan of ASN {asn:#x})"
     runner.check(start_asn + hold_max + 3)
     await stop_schedule(node, tmpl)
+    env.check_clean()
 
-    dut._log.info("SYNC TX cells: offers granted after their windows, ahead of a host broadcast")
+
+async def sync_cell_node(dut, seed):
+    env = await start_env(dut, seed=seed)
+    node = env.nodes[0]
+    tmpl = await configure(node)
     await node.write("CSMA", csma_word(sync_be=2, sync_hold_max=64))
+    await node.set_hopping([1, 5, 9])
+    queue = TxQueue()
     queue.csma.sync_be, queue.csma.sync_hold_max = 2, 64
+    return env, node, tmpl, queue
+
+
+def check_grants(dut, node, runner, offers):
+    grants = [event for event in runner.tsu_events if event[0] == "grant"]
+    assert len(grants) == len(offers), f"{len(grants)} grants in the model for {len(offers)} offers"
+    for offer, (_, asn, edge) in zip(offers, grants):
+        attempt = next(a for a in node.radio.attempts if a.rise_edge == edge)
+        assert offer.abort_edge is None and offer.start_edge == attempt.start_edge, \
+            f"TSU offer granted for ASN {asn:#x}: start at {offer.start_edge}, radio start {attempt.start_edge}"
+        assert offer.first_ready_edge >= edge, f"TSU saw ready at {offer.first_ready_edge}, valid rose at {edge}"
+        dut._log.info("TSU frame offered at edge %d granted for ASN %#x", offer.offer_edge, asn)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_tsu_frames_granted(dut):
+    """TSU frames granted in the SYNC TX cell after their LFSR window, ahead of a host broadcast."""
+    env, node, tmpl, queue = await sync_cell_node(dut, 82)
+    dut._log.info("SYNC TX cells: offers granted after their windows, ahead of a host broadcast")
     links = [Link(0, 0, tx=True, sync=True, neighbor=15), Link(1, 1, rx=True)]
     size = 2
     await node.set_slotframe(0, size, links, 0)
@@ -975,8 +1001,8 @@ async def test_tsu_frames(dut):
         waiting = node.tsu.current is not None
         if asn >= next_offer[0] and not waiting and runner.tsu is None and len(offers) < 4:
             offers.append(runner.offer_tsu(tsu_frame(0x20 + len(offers))))
-            if runner.tsu.window == 1:
-                # two broadcasts: the first takes the next SYNC cell, the second meets the TSU frame
+            if runner.tsu.window == 0 and queue.descriptors[0].state == 0:
+                # two broadcasts wait for the SYNC cell that the TSU frame takes
                 await queue_descriptor(node, queue, 0, bodies[0], 15)
                 await queue_descriptor(node, queue, 1, bodies[1], 15)
             next_offer[0] = asn + 2
@@ -984,36 +1010,44 @@ async def test_tsu_frames(dut):
     await runner.run(44, offers_in_turn)
     runner.check(start_asn + 44)
     assert runner.tsu_ahead, "no TSU frame met a waiting host broadcast in its SYNC cell"
-    grants = [event for event in runner.tsu_events if event[0] == "grant"]
-    assert len(grants) == len(offers) == 4, f"{len(grants)} grants in the model for {len(offers)} offers"
-    for offer, (_, asn, edge) in zip(offers, grants):
-        attempt = next(a for a in node.radio.attempts if a.rise_edge == edge)
-        assert offer.abort_edge is None and offer.start_edge == attempt.start_edge, \
-            f"TSU offer granted for ASN {asn:#x}: start at {offer.start_edge}, radio start {attempt.start_edge}"
-        assert offer.first_ready_edge >= edge, f"TSU saw ready at {offer.first_ready_edge}, valid rose at {edge}"
-        dut._log.info("TSU frame offered at edge %d granted for ASN %#x", offer.offer_edge, asn)
+    assert len(offers) == 4
+    check_grants(dut, node, runner, offers)
     host_slots = [e[0] for e in runner.tx_expected if e[3] != "tsu"]
     dut._log.info("host broadcasts went in ASNs %s", [hex(x) for x in host_slots])
-    await stop_schedule(node, tmpl)
+    env.check_clean()
 
-    dut._log.info("flooding resumes after a restart")
-    offer = node.tsu.offer(tsu_frame(0x30))
-    queue.lfsr.draw(sync_be)
-    await node.tsu.wait_done()
-    assert offer.abort_edge == offer.offer_edge + 1
-    frames = Slotframes.start(start_asn + 100, {0: (size, [l.word() for l in links], 0)}, [1, 5, 9], 3)
-    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
-    runner = SlotRunner(node, tmpl, frames, queue, start_asn + 100, start_time, bodies)
-    await node.start_schedule(start_asn + 100, start_time)
-    offers = []
 
-    async def offer_after_restart(runner, asn, plan):
-        if asn == start_asn + 101:
-            offers.append(runner.offer_tsu(tsu_frame(0x31)))
+@cocotb.test(**TIMEOUT)
+async def test_tsu_flood_after_restart(dut):
+    """A TSU frame granted, refused at once after a stop, and granted again after the restart."""
+    env, node, tmpl, queue = await sync_cell_node(dut, 83)
+    links = [Link(0, 0, tx=True, sync=True, neighbor=15), Link(1, 1, rx=True)]
+    size = 2
+    await node.set_slotframe(0, size, links, 0)
+    start_asn = 9000
+    for attempt in range(2):
+        if attempt:
+            dut._log.info("offer while stopped, then a restart")
+            offer = node.tsu.offer(tsu_frame(0x30))
+            queue.lfsr.draw(queue.csma.sync_be)
+            await node.tsu.wait_done()
+            assert offer.abort_edge == offer.offer_edge + 1 and offer.start_edge is None
+        first = start_asn + 100 * attempt
+        frames = Slotframes.start(first, {0: (size, [l.word() for l in links], 0)}, [1, 5, 9], 3)
+        start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+        runner = SlotRunner(node, tmpl, frames, queue, first, start_time)
+        await node.start_schedule(first, start_time)
+        offers = []
 
-    await runner.run(12, offer_after_restart)
-    runner.check(start_asn + 112)
-    assert offers[0].end_edge is not None and offers[0].abort_edge is None, "TSU frame not sent after restart"
+        async def offer_once(runner, asn, plan):
+            if asn == first + 1:
+                offers.append(runner.offer_tsu(tsu_frame(0x31 + attempt)))
+
+        await runner.run(12, offer_once)
+        runner.check(first + 12)
+        check_grants(dut, node, runner, offers)
+        assert offers[0].end_edge is not None and offers[0].abort_edge is None, "TSU frame not sent"
+        await stop_schedule(node, tmpl)
     env.check_clean()
 
 
