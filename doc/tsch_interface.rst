@@ -999,7 +999,10 @@ therefore never change a record. The duplicate test compares DSNs for
 equality only, so the wrap from 255 to 0 is an ordinary new DSN. A sender
 whose DSN returns to the recorded value after 256 frames to other nodes,
 with none delivered here in between, is taken as a duplicate. The record
-valid bit is cleared by reset and by every host write of the entry.
+valid bit is cleared by reset and by every host write of the entry. The
+record holds one DSN per sender, so queue every frame to one receiver under
+one neighbor index. A frame retried after a lost ACK, with another frame of
+the same sender delivered in between, is delivered again.
 
 The Enhanced ACK of a received frame is sent with its SFD at the frame's
 nominal end + US_TICKS × TS_TX_ACK_DELAY, if the slot has not ended before
@@ -1074,7 +1077,10 @@ E + 3. You release a buffer by writing a 1 to its bit in RX_FULL.
      - SFD_TIME[31:0]
 
 Other bits read 0. ACK says that the block decided to send an ACK. That ACK
-can still be cut by the end of the slot or by a stop.
+can still be cut by the end of the slot or by a stop, or withheld because the
+sync flag is low at its valid instant, and the bit is set all the same. An
+Enhanced ACK whose decision is ready only after its slot has ended is not
+sent.
 
 Slot sequence
 -------------
@@ -1162,7 +1168,10 @@ The schedule stops at once with TIME_LOST, and CTRL.RUN returns to 0, when
 when a slot starts and the start of the following slot is already reached.
 rx_on falls, a frame whose valid has risen finishes (with NO_ACK if it has
 AR), an ACK whose valid has not risen is not sent, every planned descriptor
-gets NOT_SENT, and queued descriptors keep their places.
+gets NOT_SENT, and queued descriptors keep their places. A time loss that
+finds the slot's sequence unfinished (rx_on high, a frame or ACK not yet
+sent or still on air, an ACK wait open) also raises SLOT_CUT, as a stop at
+the slot end does.
 
 Sync loss
 ~~~~~~~~~
