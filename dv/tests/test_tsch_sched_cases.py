@@ -721,7 +721,10 @@ async def test_sync_low_while_running(dut):
     assert status == irq_mask("STARTED", "SYNC_LOST"), f"IRQ_STATUS {status_irqs(status)}"
     assert (await a.read("DESC0_STATUS")) & 0xFF == QUEUED
 
-    dut._log.info("receiver's sync flag low: frame delivered with no ACK, sender counts NO_ACK")
+    # The ACK decision is taken whether or not the ACK goes on air, so the
+    # frame is delivered and recorded once, and its retry is acknowledged
+    # from the record without a second delivery.
+    dut._log.info("receiver's sync flag low: frame delivered, ACK withheld, retry acknowledged from the record")
     b.set_sync(0)
     a.set_sync(1)
     await a.wait_nt(tmpl.slot_start(time0, asn0, asn0 + 4))
@@ -734,14 +737,12 @@ async def test_sync_low_while_running(dut):
     first, data = await b.read_rx(0)
     assert data == body and first["asn"] == asn0 + 4, f"metadata {first}"
     await a.wait_nt(tmpl.slot_start(time0, asn0, asn0 + 7))
-    meta, data = await b.read_rx(1)
-    assert data == body and meta["ack"] == 1 and meta["asn"] == asn0 + 5, f"metadata {meta}"
-    assert await b.read("RX_FULL") == 3
+    assert await b.read("RX_FULL") == 1, "the retry was delivered a second time"
     status = await a.read("DESC0_STATUS")
     assert status & 3 == DONE and status >> 2 & 3 == OK and status >> 4 & 0xF == 1, \
         f"DESC0_STATUS {status:#x}, expected DONE OK after one retry"
     assert (await b.irq_status()) >> 6 & 1
-    assert first["ack"] == 0, f"frame received with the sync flag low has ACK set in its metadata: {first}"
+    assert first["ack"] == 1, f"frame received with the sync flag low lacks the ACK decision: {first}"
     env.check_clean()
 
 
