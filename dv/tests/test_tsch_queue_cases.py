@@ -1066,6 +1066,9 @@ async def burst_reads(node, words, until_fs):
 
 
 # Back-to-back maximum-size frames while the host reads the RAM window every cycle
+GAP_AFTER_DELIVERY = 24
+
+
 @cocotb.test(**TIMEOUT)
 async def test_rx_back_to_back_host_wait(dut):
     net = await make_net(dut, 35, nodes=1, ppm=[0])
@@ -1085,8 +1088,11 @@ async def test_rx_back_to_back_host_wait(dut):
         body = header + bytes(rng.getrandbits(8) for _ in range(125 - len(header)))
         bodies.append(body)
         net.env.air.inject(0, with_fcs(body), 5, sfd, byte_periods=1)
-        sfd += (128 + 3) * TICK_FS
-    dut._log.info("seven 127-byte frames at one byte per cycle, host reading every cycle")
+        # The buffer writer is busy for 18 cycles after a delivered frame's
+        # last byte, so the next PHR must come later to get a buffer
+        sfd += (128 + GAP_AFTER_DELIVERY) * TICK_FS
+    dut._log.info("seven 127-byte frames at one byte per cycle, %d cycles apart, host reading every cycle",
+                  GAP_AFTER_DELIVERY)
     waits, wrong = await burst_reads(node, words, sfd + (RX_LATENCY + 40) * TICK_FS)
     dut._log.info("host read waits: %d accesses, min %d, max %d", len(waits), min(waits), max(waits))
     assert not wrong, f"wrong RAM reads under RX traffic: {wrong[:4]}"
