@@ -639,8 +639,10 @@ TSU frame
 A rising ``tsu_tsch_tx_valid`` is an offer. It always draws the window from
 the LFSR. While the schedule runs, the frame then waits with its window and
 a hold count. Otherwise it is refused at once. A waiting frame with window 0
-is granted in a P whose cell is a SYNC TX cell. Every other prefetch
-increments its hold count, and a SYNC TX cell also decrements its window.
+is granted in a P whose chosen cell is a SYNC TX cell. Every other prefetch
+increments its hold count, and one whose slot has a candidate with the TX
+and SYNC options (``sched_txq_cell.sync_candidate``) also decrements a
+nonzero window, whichever cell is chosen.
 The frame is refused when the hold count reaches SYNC_HOLD_MAX or when the
 schedule stops. Once granted, the frame belongs to the sequencer, which
 refuses it if its slot does not send it. A frame whose valid falls while it
@@ -944,6 +946,8 @@ In the same cycle, ``sched_txq_cell.countdown`` has a bit for each queue
 (neighbor index 0 to 7, and bit 8 for broadcast) that a candidate with the
 TX and SHARED options serves, from all candidates of both slotframes. A link
 to 15 sets all nine bits. The queue unit decides which of them count down.
+``sched_txq_cell.sync_candidate`` is high when a candidate has the TX and
+SYNC options, and it counts down the window of a waiting TSU frame.
 
 Area
 ~~~~
@@ -957,7 +961,7 @@ Unit tests
 
 dv/unit/tsch_sched runs the scheduler with cty_tsch_slot, a network time
 model and a RAM model whose grant stalls at random, and compares every
-prefetch cell and countdown, slot start and error with a Python model of the
+prefetch cell and countdowns, slot start and error with a Python model of the
 walker and cell rules. It checks every prefetch in the cycle after the first one in
 which network time has reached the instant. Its tests cover the walk and its
 read timing, the prefetch cycle against a stop or a step, the start

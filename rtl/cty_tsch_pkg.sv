@@ -225,8 +225,10 @@ package cty_tsch_pkg;
   } txq_offer_t;
 
   // Cell chosen at the prefetch instant for the next slot, with the queues
-  // whose backoff windows the candidates of that slot count down
+  // whose backoff windows the candidates of that slot count down, and whether
+  // one of them is a SYNC TX link
   typedef struct packed {
+    logic                 sync_candidate;
     logic [NUM_NBR:0]     countdown;
     logic                 valid;
     logic                 slotframe;

@@ -705,9 +705,11 @@ module cty_tsch_sched
   logic  [    PICK_W-1:0] pick;
   cand_t                  chosen;
   logic  [     NUM_NBR:0] countdown;
+  logic                   sync_candidate;
 
   always_comb begin
     countdown = '0;
+    sync_candidate = 1'b0;
     for (int sf = 0; sf < NUM_SLOTFRAMES; sf++) begin
       for (int k = 0; k < CAND_MAX; k++) begin
         logic [NUM_NBR:0] served;
@@ -719,6 +721,7 @@ module cty_tsch_sched
 
         // Count down every queue that a shared TX candidate serves
         if (listed && cand_q[sf][k].tx && cand_q[sf][k].shared) countdown = countdown | served;
+        if (listed && cand_q[sf][k].tx && cand_q[sf][k].sync) sync_candidate = 1'b1;
 
         served = served & txq_sched_offer.ready;
         if (cand_q[sf][k].shared) served = served & txq_sched_offer.window_zero;
@@ -743,6 +746,7 @@ module cty_tsch_sched
     end
 
     sched_txq_cell.countdown = slot_all_events.prefetch ? countdown : '0;
+    sched_txq_cell.sync_candidate = slot_all_events.prefetch && sync_candidate;
     sched_txq_cell.valid = slot_all_events.prefetch && (rank_any != '0);
     sched_txq_cell.slotframe = pick >= PICK_W'(CAND_MAX);
     sched_txq_cell.tx = chosen.tx;

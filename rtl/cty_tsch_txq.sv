@@ -250,9 +250,10 @@ module cty_tsch_txq
     // Count down the windows that the candidates of the slot ask for
     countdown = prefetch ? (sched_txq_cell.countdown & has_queued & ~window_zero) : '0;
 
-    // Keep the countdown out of the plan, which the sequencer reads
+    // Keep the countdowns out of the plan, which the sequencer reads
     plan_d.slot_cell = sched_txq_cell;
     plan_d.slot_cell.countdown = '0;
+    plan_d.slot_cell.sync_candidate = 1'b0;
     plan_d.frame = tsu_grant || (lock != '0);
     plan_d.tsu = tsu_grant;
     plan_d.desc = lock_index;
@@ -556,7 +557,8 @@ module cty_tsch_txq
         tsu_wait_d = 1'b0;
       end else if (prefetch) begin
         if (tsu_hold_q != HOLD_MAX) tsu_hold_d = tsu_hold_q + 1'b1;
-        if (sync_cell) tsu_window_d = tsu_window_q - 1'b1;
+        if (sched_txq_cell.sync_candidate && (tsu_window_q != '0))
+          tsu_window_d = tsu_window_q - 1'b1;
         if (tsu_hold_d >= regs_txq_cfg.sync_hold_max) begin
           tsu_abort_d = 1'b1;
           tsu_wait_d  = 1'b0;

@@ -74,11 +74,20 @@ module cty_tsch_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sched_txq_cell.valid |-> slot_all_events.prefetch);
 
-  // Ask for a countdown only in a prefetch cycle, and always for the queues
-  // of a chosen shared TX cell
+  // Ask for countdowns only in a prefetch cycle, and always for those of a
+  // chosen shared or SYNC TX cell
   a_countdown_prefetch :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (sched_txq_cell.countdown != '0) |-> slot_all_events.prefetch);
+
+  a_sync_candidate_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      sched_txq_cell.sync_candidate |-> slot_all_events.prefetch);
+
+  a_sync_candidate_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      sched_txq_cell.valid && sched_txq_cell.tx && sched_txq_cell.sync |->
+      sched_txq_cell.sync_candidate);
 
   a_countdown_chosen :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -244,6 +244,21 @@ module cty_tsch_txq_chk
       regs_txq_cfg.sync_hold_max
   ) |-> (tsu_hold < regs_txq_cfg.sync_hold_max) || (tsu_hold == '0));
 
+  // Count the TSU window down in a prefetch with a SYNC TX candidate only
+  a_tsu_window_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tsu_waiting && slot_all_events.prefetch && !sched_txq_cell.sync_candidate |=>
+      !tsu_waiting || $stable(
+      tsu_window
+  ));
+
+  a_tsu_window_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tsu_waiting && slot_all_events.prefetch && sched_txq_cell.sync_candidate &&
+      (tsu_window != '0) |=> !tsu_waiting || (tsu_window == $past(
+      tsu_window
+  ) - 1'b1));
+
   a_tsu_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tsu_waiting && !waiting_q |->
       {1'b0, tsu_window} < ((WINDOW_W + 1)'(1) << sync_be_q));

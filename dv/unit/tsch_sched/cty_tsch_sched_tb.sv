@@ -85,6 +85,7 @@ module cty_tsch_sched_tb
     output logic      [         NBR_W-1:0] cell_neighbor,
     output logic      [     CHANNEL_W-1:0] cell_channel,
     output logic      [         NUM_NBR:0] cell_countdown,
+    output logic                           cell_sync_candidate,
     output logic      [NUM_SLOTFRAMES-1:0] sf_active,
     output logic      [NUM_SLOTFRAMES-1:0] sf_bank,
     output logic      [NUM_SLOTFRAMES-1:0] sf_swap_pending,
@@ -236,6 +237,7 @@ module cty_tsch_sched_tb
     cell_neighbor = next_cell.neighbor;
     cell_channel = next_cell.channel;
     cell_countdown = next_cell.countdown;
+    cell_sync_candidate = next_cell.sync_candidate;
     sf_active = status.active;
     sf_bank = status.bank;
     sf_swap_pending = status.swap_pending;

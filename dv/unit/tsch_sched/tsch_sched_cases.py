@@ -202,6 +202,11 @@ class ScheduleModel:
                     mask |= 0x1FF if link.nbr == NBR_ANY else 1 << link.nbr
         return mask
 
+    def sync_candidate(self, target):
+        """Whether a candidate of target has the TX and SYNC options."""
+        return int(any(link.tx and link.sync for cands in self.candidates(target)
+                       for link, _ in cands))
+
     def pick(self, target, offer):
         ready, window_zero, tsu = offer
         entries = [(sf, link, hop) for sf, cands in enumerate(self.candidates(target))
@@ -395,7 +400,8 @@ class Bench:
             self.check_slot_start(nt, pending)
         if ev_prefetch:
             self.check_prefetch(nt, running, pending, ready)
-        elif int(dut.cell_valid.value) or int(dut.cell_countdown.value):
+        elif (int(dut.cell_valid.value) or int(dut.cell_countdown.value)
+              or int(dut.cell_sync_candidate.value)):
             self.fail("cell valid or countdown outside a prefetch cycle")
         self.nt_prev2 = self.nt_prev
         self.nt_prev = nt
@@ -438,6 +444,10 @@ class Bench:
         if countdown != self.model.countdown(target):
             self.fail(f"slot {target}: countdown {countdown:#x}, "
                       f"expected {self.model.countdown(target):#x}")
+        sync = int(self.dut.cell_sync_candidate.value)
+        if sync != self.model.sync_candidate(target):
+            self.fail(f"slot {target}: SYNC TX candidate {sync}, "
+                      f"expected {self.model.sync_candidate(target)}")
 
     def read_cell(self):
         dut = self.dut

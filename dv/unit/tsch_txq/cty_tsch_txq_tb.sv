@@ -44,6 +44,7 @@ module cty_tsch_txq_tb
     input logic [    NBR_W-1:0] cell_neighbor,
     input logic [CHANNEL_W-1:0] cell_channel,
     input logic [    NUM_NBR:0] cell_countdown,
+    input logic                 cell_sync_candidate,
 
     // Outcome from the sequencer
     input logic                  out_valid,
@@ -139,6 +140,7 @@ module cty_tsch_txq_tb
         stopped: ev_stopped
     };
     sched_txq_cell = '{
+        sync_candidate: cell_sync_candidate,
         countdown: cell_countdown,
         valid: cell_valid,
         slotframe: cell_slotframe,

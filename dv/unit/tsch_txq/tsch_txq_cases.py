@@ -63,9 +63,10 @@ class Cell:
     channel: int = 0
     slotframe: int = 0
     valid: bool = True
-    # Queues that the candidates of the slot count down; None gives those of
-    # this cell alone
+    # Queues that the candidates of the slot count down, and whether one of
+    # them is a SYNC TX link; None gives those of this cell alone
     countdown: int = None
+    sync_candidate: bool = None
 
     def bits(self):
         """The cell as the plan carries it, without the countdown."""
@@ -82,6 +83,11 @@ class Cell:
         if self.valid and self.tx and self.shared:
             return sum(1 << q for q in self.served())
         return 0
+
+    def sync_candidate_bit(self):
+        if self.sync_candidate is not None:
+            return bool(self.sync_candidate)
+        return self.valid and self.tx and self.sync
 
 
 @dataclass
@@ -330,7 +336,6 @@ class TxqModel:
         offer = inp.tsu_valid and not self.tsu_prev
         live = inp.running and not inp.stopped
         abort_next = False
-        sync_cell = tx_cell and cell.sync
         if self.tsu_state == "wait":
             if inp.stopped:
                 abort_next = True
@@ -344,8 +349,9 @@ class TxqModel:
                 self.count("tsu_grant")
             elif inp.prefetch:
                 self.tsu_hold = min(self.tsu_hold + 1, 255)
-                if sync_cell:
+                if cell.sync_candidate_bit() and self.tsu_window > 0:
                     self.tsu_window -= 1
+                    self.count("tsu_countdown")
                 if self.tsu_hold >= cfg.sync_hold_max:
                     abort_next = True
                     self.tsu_state = "idle"
@@ -438,9 +444,9 @@ class Bench:
                      "ev_slot_start", "ev_prefetch", "ev_time_lost", "ev_stopped",
                      "cell_valid", "cell_slotframe", "cell_tx", "cell_rx", "cell_shared",
                      "cell_sync", "cell_neighbor", "cell_channel", "cell_countdown",
-                     "out_valid", "out_tsu",
-                     "out_desc", "out_shared", "out_kind", "out_corr", "dup_valid", "dup_key",
-                     "dup_dsn", "rec_valid", "rec_index", "rec_dsn"):
+                     "cell_sync_candidate", "out_valid", "out_tsu", "out_desc", "out_shared",
+                     "out_kind", "out_corr", "dup_valid", "dup_key", "dup_dsn", "rec_valid",
+                     "rec_index", "rec_dsn"):
             getattr(dut, name).value = 0
 
     def drive_levels(self):
@@ -497,6 +503,7 @@ class Bench:
             dut.cell_neighbor.value = c.neighbor
             dut.cell_channel.value = c.channel
             dut.cell_countdown.value = c.countdown_mask()
+            dut.cell_sync_candidate.value = int(c.sync_candidate_bit())
         dut.dup_valid.value = 1
         dut.dup_key.value = inp.dup[0]
         dut.dup_dsn.value = inp.dup[1]
@@ -1233,6 +1240,43 @@ async def test_tsu_frames(dut):
     await bench.idle(3)
 
 
+@cocotb.test()
+async def test_tsu_window_candidates(dut):
+    """The TSU window counts slots with a SYNC TX candidate, and a grant needs a SYNC TX cell."""
+    bench = await setup(dut, seed=4)
+    bench.cfg.sync_be = 3
+    while True:
+        bench.tsu_valid = True
+        await bench.cycle()
+        if bench.model.tsu_window >= 2:
+            break
+        bench.tsu_valid = False
+        await bench.cycle()
+    window = bench.model.tsu_window
+    dut._log.info(f"window {window}")
+
+    dut._log.info("a slot without a SYNC TX candidate keeps the window")
+    plan = await bench.prefetch(Cell(rx=True))
+    assert not plan.tsu and bench.model.tsu_window == window
+
+    dut._log.info("an RX cell is chosen while a SYNC TX link is a candidate")
+    for left in range(window - 1, -1, -1):
+        plan = await bench.prefetch(Cell(rx=True, sync_candidate=True))
+        assert not plan.tsu and bench.model.tsu_window == left
+    got = await bench.cycle()
+    assert got.tsu_eligible
+
+    dut._log.info("window 0 and another TX cell chosen: no grant, the window stays 0")
+    plan = await bench.prefetch(Cell(tx=True, neighbor=1, sync_candidate=True))
+    assert not plan.tsu and bench.model.tsu_window == 0
+    plan = await bench.prefetch(Cell(tx=True, sync=True, neighbor=15))
+    assert plan.frame and plan.tsu
+    await bench.cycle(slot_start=True)
+    await bench.cycle(outcome=Outcome(tsu=True, kind=SENT))
+    bench.tsu_valid = False
+    await bench.idle(2)
+
+
 class Driver:
     """Random host, scheduler, sequencer, TSU and RX traffic around the unit."""
 
@@ -1255,6 +1299,7 @@ class Driver:
         if cell.valid and rng.random() < 0.4:
             others = rng.choice((0x1FF, 1 << rng.randrange(QUEUES), rng.getrandbits(QUEUES)))
         cell.countdown = Cell.countdown_mask(cell) | others
+        cell.sync_candidate = cell.sync_candidate_bit() or (cell.valid and rng.random() < 0.2)
         return cell
 
     def random_cmd(self):
@@ -1378,6 +1423,7 @@ async def test_random_traffic(dut):
     events = await random_run(dut, seed=11, cycles=30000)
     dut._log.info(f"events {sorted(events.items())}")
     for name in ("lock", "refused", "countdown", "outcome_draw", "retry_limit", "tsu_grant",
+                 "tsu_countdown",
                  "tsu_offer_refused", "tsu_hold_refused", "tsu_stop_refused",
                  *(f"outcome{k}" for k in range(5))):
         assert events.get(name, 0) > 0, f"random traffic never reached {name}"
