@@ -24,8 +24,9 @@ CLOCK_PS = 12_500
 PROGRESS_CYCLES = 1000
 TIMEOUT = {"timeout_time": 2, "timeout_unit": "ms"}
 
-CONTROL_OUTPUTS = ("pready", "pslverr", "tsu_host_irq", "tsu_radio_tx_valid", "tsu_pin_pulse")
-DATA_OUTPUTS = ("prdata", "tsu_radio_tx_data")
+CONTROL_OUTPUTS = ("pready", "pslverr", "tsu_host_irq", "tsu_radio_tx_valid", "tsu_pin_pulse", "tsu_tsch_sync",
+                   "tsu_tsch_step", "tsu_tsch_sync_frame")
+DATA_OUTPUTS = ("prdata", "tsu_radio_tx_data", "tsu_tsch_network_time")
 INPUTS = ("psel", "penable", "pwrite", "paddr", "pwdata", "radio_tsu_sfd", "radio_tsu_sfd_phase",
           "radio_tsu_rx_valid", "radio_tsu_rx_phr", "radio_tsu_rx_data", "radio_tsu_tx_ready",
           "radio_tsu_tx_start", "radio_tsu_cca_abort")
