@@ -73,9 +73,9 @@ Commands
 ~~~~~~~~
 
 A command is a one-cycle strobe, registered from the access phase of the
-write that carries it. The payload of every descriptor, neighbor and RX
-release command comes from one 20-bit register loaded by the write, and the
-descriptor or neighbor index from three bits of the word index.
+write that carries it. The payload of every descriptor, neighbor, LFSR seed
+and RX release command comes from one 20-bit register loaded by the write,
+and the descriptor or neighbor index from three bits of the word index.
 
 .. list-table::
    :header-rows: 1
@@ -102,6 +102,8 @@ descriptor or neighbor index from three bits of the word index.
      - NBRn
    * - regs_rx_release
      - RX_FULL, the ones written
+   * - regs_txq_seed.write
+     - LFSR_SEED, with bits 15:0 in regs_txq_seed.value
 
 CTRL.RUN reads as last written. The configuration word that a command
 refers to (for example SFf_SIZE) is loaded at the end of the access phase,
@@ -631,7 +633,10 @@ at once, and a queue named by two candidates counts down once.
 
 The LFSR can take two steps in one cycle: the first for an outcome draw and
 the second for a TSU offer. A draw masks the low seven bits of the new state
-with 2\ :sup:`e` − 1.
+with 2\ :sup:`e` − 1. An LFSR_SEED command replaces the state at the start
+of the step logic, so the draws of its cycle step from the seed, and a seed
+of 0 loads 0xACE1. The state goes to the registers on ``txq_regs_lfsr``,
+which LFSR_SEED reads.
 
 TSU frame
 ~~~~~~~~~
@@ -672,6 +677,8 @@ Latencies
      - ``txq_regs_desc_refused`` in c, state changes at the end of c
    * - neighbor command, record write
      - entry changes at the end of c
+   * - LFSR seed command
+     - from c + 1 the LFSR holds the seed, stepped once for each draw of c
    * - outcome
      - ``txq_regs_tx_done`` in c, state and backoff change at the end of c
    * - TSU offer while the schedule does not run

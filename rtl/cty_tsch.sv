@@ -58,6 +58,7 @@ module cty_tsch
   txq_cfg_t                              regs_txq_cfg;
   desc_cmd_t                             regs_txq_desc_cmd;
   nbr_cmd_t                              regs_txq_nbr_cmd;
+  lfsr_seed_t                            regs_txq_seed;
   addr_cfg_t                             regs_addr_cfg;
   seq_cfg_t                              regs_seq_cfg;
   logic              [ NUM_RX_BUF-1:0]   regs_rx_release;
@@ -84,6 +85,7 @@ module cty_tsch
   desc_t             [   NUM_DESC-1:0]   txq_all_desc;
   nbr_t              [    NUM_NBR-1:0]   txq_regs_nbr;
   nbr_t                                  txq_regs_nbr_any;
+  logic              [     LFSR_W-1:0]   txq_regs_lfsr;
   logic              [   NUM_DESC-1:0]   txq_regs_tx_done;
   logic                                  txq_regs_desc_refused;
   logic                                  txq_seq_tsu_abort;
@@ -139,6 +141,7 @@ module cty_tsch
       .regs_txq_cfg         (regs_txq_cfg),
       .regs_txq_desc_cmd    (regs_txq_desc_cmd),
       .regs_txq_nbr_cmd     (regs_txq_nbr_cmd),
+      .regs_txq_seed        (regs_txq_seed),
       .regs_addr_cfg        (regs_addr_cfg),
       .regs_seq_cfg         (regs_seq_cfg),
       .regs_rx_release      (regs_rx_release),
@@ -152,6 +155,7 @@ module cty_tsch
       .txq_all_desc         (txq_all_desc),
       .txq_regs_nbr         (txq_regs_nbr),
       .txq_regs_nbr_any     (txq_regs_nbr_any),
+      .txq_regs_lfsr        (txq_regs_lfsr),
       .txq_regs_tx_done     (txq_regs_tx_done),
       .txq_regs_desc_refused(txq_regs_desc_refused),
       .rx_regs_full         (rx_regs_full),
@@ -221,6 +225,7 @@ module cty_tsch
       .regs_txq_cfg         (regs_txq_cfg),
       .regs_txq_desc_cmd    (regs_txq_desc_cmd),
       .regs_txq_nbr_cmd     (regs_txq_nbr_cmd),
+      .regs_txq_seed        (regs_txq_seed),
       .regs_seq_cfg         (regs_seq_cfg),
       .slot_all_state       (slot_all_state),
       .slot_all_events      (slot_all_events),
@@ -237,6 +242,7 @@ module cty_tsch
       .txq_all_desc         (txq_all_desc),
       .txq_regs_nbr         (txq_regs_nbr),
       .txq_regs_nbr_any     (txq_regs_nbr_any),
+      .txq_regs_lfsr        (txq_regs_lfsr),
       .txq_regs_tx_done     (txq_regs_tx_done),
       .txq_regs_desc_refused(txq_regs_desc_refused)
   );

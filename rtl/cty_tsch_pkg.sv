@@ -274,6 +274,12 @@ package cty_tsch_pkg;
     logic                    valid;
   } nbr_cmd_t;
 
+  // Host load of the backoff LFSR, one-cycle strobe
+  typedef struct packed {
+    logic              write;
+    logic [LFSR_W-1:0] value;
+  } lfsr_seed_t;
+
   // Descriptor states and results
   typedef enum logic [1:0] {
     DESC_FREE   = 2'd0,

@@ -30,6 +30,7 @@ module cty_tsch_regs
     output txq_cfg_t                    regs_txq_cfg,
     output desc_cmd_t                   regs_txq_desc_cmd,
     output nbr_cmd_t                    regs_txq_nbr_cmd,
+    output lfsr_seed_t                  regs_txq_seed,
     output addr_cfg_t                   regs_addr_cfg,
     output seq_cfg_t                    regs_seq_cfg,
     output logic       [NUM_RX_BUF-1:0] regs_rx_release,
@@ -50,6 +51,7 @@ module cty_tsch_regs
     input nbr_t              [       NUM_NBR-1:0] txq_regs_nbr,
     input nbr_t                                   txq_regs_nbr_any,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic              [        LFSR_W-1:0] txq_regs_lfsr,
     input logic              [      NUM_DESC-1:0] txq_regs_tx_done,
     input logic                                   txq_regs_desc_refused,
     input logic              [    NUM_RX_BUF-1:0] rx_regs_full,
@@ -103,7 +105,8 @@ module cty_tsch_regs
     WORD_NBR_FIRST     = 7'h50,
     WORD_NBR_LAST      = 7'h57,
     WORD_NBR_ANY       = 7'h58,
-    WORD_RX_FULL       = 7'h59
+    WORD_RX_FULL       = 7'h59,
+    WORD_LFSR_SEED     = 7'h5A
   } word_e;
 
   // Word groups by their upper index bits
@@ -294,7 +297,7 @@ module cty_tsch_regs
     for (int unsigned i = int'(WORD_SF0_SIZE); i <= int'(WORD_SF0_LINKS); i++) mapped[i] = 1'b1;
     for (int unsigned i = int'(WORD_SF1_SIZE); i <= int'(WORD_SF1_LINKS); i++) mapped[i] = 1'b1;
     for (int unsigned i = int'(WORD_DESC_FIRST); i <= int'(WORD_DESC_LAST); i++) mapped[i] = 1'b1;
-    for (int unsigned i = int'(WORD_NBR_FIRST); i <= int'(WORD_RX_FULL); i++) mapped[i] = 1'b1;
+    for (int unsigned i = int'(WORD_NBR_FIRST); i <= int'(WORD_LFSR_SEED); i++) mapped[i] = 1'b1;
     return mapped;
   endfunction
 
@@ -359,6 +362,8 @@ module cty_tsch_regs
   logic nbr_write_q;
   logic release_d;
   logic release_q;
+  logic seed_d;
+  logic seed_q;
   logic [COMMAND_W-1:0] command_data_q;
   logic [GROUP_LSB-1:0] command_index_q;
 
@@ -447,7 +452,8 @@ module cty_tsch_regs
         desc_status_wdata.free;
     nbr_write_d = write_en && (word_q[WORD_W-1:GROUP_LSB] == GROUP_NBR);
     release_d = write_en && (word_q == WORD_RX_FULL);
-    command_write = queue_d || free_d || nbr_write_d || release_d;
+    seed_d = write_en && (word_q == WORD_LFSR_SEED);
+    command_write = queue_d || free_d || nbr_write_d || release_d || seed_d;
   end
 
   assign ctrl_wdata        = ctrl_word_t'(pwdata);
@@ -522,6 +528,7 @@ module cty_tsch_regs
       free_q      <= 1'b0;
       nbr_write_q <= 1'b0;
       release_q   <= 1'b0;
+      seed_q      <= 1'b0;
     end else begin
       slot_cmd_q  <= slot_cmd_d;
       sched_cmd_q <= sched_cmd_d;
@@ -529,6 +536,7 @@ module cty_tsch_regs
       free_q      <= free_d;
       nbr_write_q <= nbr_write_d;
       release_q   <= release_d;
+      seed_q      <= seed_d;
     end
   end
 
@@ -572,6 +580,8 @@ module cty_tsch_regs
       };
 
   assign regs_rx_release = release_q ? command_data_q[NUM_RX_BUF-1:0] : '0;
+
+  assign regs_txq_seed = '{write: seed_q, value: command_data_q[LFSR_W-1:0]};
 
   // Capture the upper ASN on an ASN_LO read, so that the two halves match
   assign asn_snapshot = read_en && (word_q == WORD_ASN_LO);
@@ -751,6 +761,7 @@ module cty_tsch_regs
         key: '0
     };
     read_words[WORD_RX_FULL] = APB_DATA_W'(rx_regs_full);
+    read_words[WORD_LFSR_SEED] = APB_DATA_W'(txq_regs_lfsr);
   end
 
   // Select the word of a read by a one-hot flag from the setup phase

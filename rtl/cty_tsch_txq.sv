@@ -7,9 +7,10 @@ module cty_tsch_txq
     input logic rst_n,
 
     // Configuration and host commands
-    input txq_cfg_t  regs_txq_cfg,
-    input desc_cmd_t regs_txq_desc_cmd,
-    input nbr_cmd_t  regs_txq_nbr_cmd,
+    input txq_cfg_t   regs_txq_cfg,
+    input desc_cmd_t  regs_txq_desc_cmd,
+    input nbr_cmd_t   regs_txq_nbr_cmd,
+    input lfsr_seed_t regs_txq_seed,
 
     // Scan needs no action here, and the slot time and the time loss strobe
     // are not used: a TSU frame is refused whenever the schedule does not run,
@@ -40,6 +41,7 @@ module cty_tsch_txq
     output desc_t [NUM_DESC-1:0] txq_all_desc,
     output nbr_t  [ NUM_NBR-1:0] txq_regs_nbr,
     output nbr_t                 txq_regs_nbr_any,
+    output logic  [  LFSR_W-1:0] txq_regs_lfsr,
     output logic  [NUM_DESC-1:0] txq_regs_tx_done,
     output logic                 txq_regs_desc_refused
 );
@@ -124,6 +126,7 @@ module cty_tsch_txq
   logic                            plan_valid_q;
   logic         [      LFSR_W-1:0] lfsr_q;
   logic         [      LFSR_W-1:0] lfsr_d;
+  logic         [      LFSR_W-1:0] lfsr_base;
   logic         [      LFSR_W-1:0] lfsr_first;
   logic         [      LFSR_W-1:0] lfsr_tsu;
   logic                            lfsr_en;
@@ -412,14 +415,21 @@ module cty_tsch_txq
 
   // Step the LFSR once per draw
   // An outcome draw takes the first step and a TSU offer in the same cycle
-  // the second.
-  assign lfsr_first = lfsr_step(lfsr_q);
+  // the second. A host seed wins over the old state, so the draws of its
+  // cycle step from the seed, and a seed of 0 loads the reset value.
+  always_comb begin
+    lfsr_base = lfsr_q;
+    if (regs_txq_seed.write)
+      lfsr_base = (regs_txq_seed.value == '0) ? LFSR_RESET : regs_txq_seed.value;
+  end
+
+  assign lfsr_first = lfsr_step(lfsr_base);
   assign out_window = lfsr_first[WINDOW_W-1:0] & window_mask(out_be);
 
   always_comb begin
     lfsr_tsu = out_draw ? lfsr_step(lfsr_first) : lfsr_first;
-    lfsr_d   = tsu_offer ? lfsr_tsu : lfsr_first;
-    lfsr_en  = out_draw || tsu_offer;
+    lfsr_d   = tsu_offer ? lfsr_tsu : (out_draw ? lfsr_first : lfsr_base);
+    lfsr_en  = out_draw || tsu_offer || regs_txq_seed.write;
     tsu_draw = lfsr_tsu[WINDOW_W-1:0] & window_mask(exponent(regs_txq_cfg.sync_be));
   end
 
@@ -433,6 +443,8 @@ module cty_tsch_txq
       .d    (lfsr_d),
       .q    (lfsr_q)
   );
+
+  assign txq_regs_lfsr = lfsr_q;
 
   // Update the backoff of every queue
   // A neighbor write wins over an outcome, and an outcome over the countdown.

@@ -158,7 +158,7 @@ async def test_register_resets_and_access(dut):
     # unlisted addresses
     dut._log.info("checking PSLVERR on unlisted addresses")
     holes = [offset for offset in range(0, 0x800, 4) if not listed(offset)]
-    for offset in rng.sample(holes, 24) + [0x094, 0x0AC, 0x0BC, 0x120, 0x168, 0x7FC]:
+    for offset in rng.sample(holes, 24) + [0x094, 0x0AC, 0x0BC, 0x120, 0x16C, 0x7FC]:
         value, error, waits = await node.access(offset + rng.randrange(4), True, 0xFFFFFFFF)
         assert error == 1 and waits == 0, f"write of {offset:#x}: PSLVERR {error}"
         value, error, waits = await node.access(offset)

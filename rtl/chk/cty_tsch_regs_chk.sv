@@ -23,6 +23,7 @@ module cty_tsch_regs_chk
     input sched_cmd_t                   regs_sched_cmd,
     input desc_cmd_t                    regs_txq_desc_cmd,
     input nbr_cmd_t                     regs_txq_nbr_cmd,
+    input lfsr_seed_t                   regs_txq_seed,
     input slot_state_t                  slot_all_state,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [NUM_RX_BUF-1:0] regs_rx_release,
@@ -61,7 +62,7 @@ module cty_tsch_regs_chk
   assign ram_wait = access && !pready && paddr[RAM_BIT];
   assign command = regs_slot_cmd.run || regs_slot_cmd.stop || (|regs_sched_cmd) ||
       regs_txq_desc_cmd.queue || regs_txq_desc_cmd.free || regs_txq_nbr_cmd.write ||
-      (|regs_rx_release);
+      regs_txq_seed.write || (|regs_rx_release);
 
   // The reset properties sample the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
@@ -227,6 +228,7 @@ bind cty_tsch_regs cty_tsch_regs_chk #(
     .regs_sched_cmd   (regs_sched_cmd),
     .regs_txq_desc_cmd(regs_txq_desc_cmd),
     .regs_txq_nbr_cmd (regs_txq_nbr_cmd),
+    .regs_txq_seed    (regs_txq_seed),
     .slot_all_state   (slot_all_state),
     .regs_rx_release  (regs_rx_release),
     .regs_mem_req     (regs_mem_req),

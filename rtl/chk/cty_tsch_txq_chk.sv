@@ -12,6 +12,7 @@ module cty_tsch_txq_chk
     input txq_cfg_t                    regs_txq_cfg,
     input desc_cmd_t                   regs_txq_desc_cmd,
     input nbr_cmd_t                    regs_txq_nbr_cmd,
+    input lfsr_seed_t                  regs_txq_seed,
     input slot_state_t                 slot_all_state,
     input slot_events_t                slot_all_events,
     input cell_t                       sched_txq_cell,
@@ -33,6 +34,7 @@ module cty_tsch_txq_chk
     input logic                        queue_accept,
     input logic                        free_accept,
     input logic         [  LFSR_W-1:0] lfsr,
+    input logic                        lfsr_draw,
     input logic         [   NUM_NBR:0] backoff_en,
     input logic         [   NUM_NBR:0] countdown,
     input logic                        tsu_waiting,
@@ -267,6 +269,21 @@ module cty_tsch_txq_chk
   a_lfsr_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lfsr != '0);
 
+  // Load a seed, or the reset value for 0, when no draw meets it
+  a_lfsr_seed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_txq_seed.write && !lfsr_draw |=> lfsr == ($past(
+      regs_txq_seed.value
+  ) == '0 ? 16'hACE1 : $past(
+      regs_txq_seed.value
+  )));
+
+  a_lfsr_steady :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !regs_txq_seed.write && !lfsr_draw |=> $stable(
+      lfsr
+  ));
+
   // Keep the DESC_REFUSED strobe to its commands
   a_refused_command :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -416,6 +433,7 @@ bind cty_tsch_txq cty_tsch_txq_chk u_cty_tsch_txq_chk (
     .regs_txq_cfg         (regs_txq_cfg),
     .regs_txq_desc_cmd    (regs_txq_desc_cmd),
     .regs_txq_nbr_cmd     (regs_txq_nbr_cmd),
+    .regs_txq_seed        (regs_txq_seed),
     .slot_all_state       (slot_all_state),
     .slot_all_events      (slot_all_events),
     .sched_txq_cell       (sched_txq_cell),
@@ -436,6 +454,7 @@ bind cty_tsch_txq cty_tsch_txq_chk u_cty_tsch_txq_chk (
     .queue_accept         (queue_accept),
     .free_accept          (free_accept),
     .lfsr                 (lfsr_q),
+    .lfsr_draw            (out_draw || tsu_offer),
     .backoff_en           (backoff_en),
     .countdown            (countdown),
     .tsu_waiting          (tsu_wait_q),

@@ -24,6 +24,8 @@ module cty_tsch_txq_tb
     input logic [       NBR_W-2:0] nbr_index,
     input logic [SHORT_ADDR_W-1:0] nbr_key,
     input logic                    nbr_valid,
+    input logic                    seed_write,
+    input logic [      LFSR_W-1:0] seed_value,
 
     // Slot clock
     input logic running,
@@ -92,6 +94,7 @@ module cty_tsch_txq_tb
     output logic [ NUM_NBR-1:0][       DSN_W-1:0] nbr_dsn,
     output logic [   NUM_NBR:0][        BE_W-1:0] nbr_be,
     output logic [   NUM_NBR:0][    WINDOW_W-1:0] nbr_window,
+    output logic [  LFSR_W-1:0]                   lfsr_state,
     output logic [NUM_DESC-1:0]                   tx_done,
     output logic                                  desc_refused
 );
@@ -99,6 +102,7 @@ module cty_tsch_txq_tb
   txq_cfg_t                    regs_txq_cfg;
   desc_cmd_t                   regs_txq_desc_cmd;
   nbr_cmd_t                    regs_txq_nbr_cmd;
+  lfsr_seed_t                  regs_txq_seed;
   seq_cfg_t                    regs_seq_cfg;
   slot_state_t                 slot_all_state;
   slot_events_t                slot_all_events;
@@ -131,6 +135,7 @@ module cty_tsch_txq_tb
         asn_offset: cmd_asn_offset
     };
     regs_txq_nbr_cmd = '{write: nbr_write, index: nbr_index, key: nbr_key, valid: nbr_valid};
+    regs_txq_seed = '{write: seed_write, value: seed_value};
     regs_seq_cfg = '0;
     slot_all_state = '{running: running, pending: pending, asn: '0, slot_start: '0};
     slot_all_events = '{
@@ -169,6 +174,7 @@ module cty_tsch_txq_tb
       .regs_txq_cfg         (regs_txq_cfg),
       .regs_txq_desc_cmd    (regs_txq_desc_cmd),
       .regs_txq_nbr_cmd     (regs_txq_nbr_cmd),
+      .regs_txq_seed        (regs_txq_seed),
       .regs_seq_cfg         (regs_seq_cfg),
       .slot_all_state       (slot_all_state),
       .slot_all_events      (slot_all_events),
@@ -185,6 +191,7 @@ module cty_tsch_txq_tb
       .txq_all_desc         (txq_all_desc),
       .txq_regs_nbr         (txq_regs_nbr),
       .txq_regs_nbr_any     (txq_regs_nbr_any),
+      .txq_regs_lfsr        (lfsr_state),
       .txq_regs_tx_done     (tx_done),
       .txq_regs_desc_refused(desc_refused)
   );

@@ -103,6 +103,7 @@ class Outcome:
 class Inputs:
     cmd: tuple = None
     nbr: tuple = None
+    seed: int = None
     outcome: Outcome = None
     prefetch: bool = False
     cell: Cell = None
@@ -222,6 +223,11 @@ class TxqModel:
         min_be = exponent(cfg.min_be)
         max_be = exponent(cfg.max_be)
 
+        # An LFSR_SEED write wins, and the draws of its cycle step from the seed
+        if inp.seed is not None:
+            self.lfsr = inp.seed or LFSR_RESET
+            self.count("seed")
+
         # Plan of the prefetch cycle, from the state at its start
         lock = None
         grant = False
@@ -303,6 +309,8 @@ class TxqModel:
                     out_backoff = (q, be, self.draw(be))
                     drew = True
                     self.count("outcome_draw")
+                    if inp.seed is not None:
+                        self.count("seed_meets_draw")
             else:
                 desc.state = QUEUED
 
@@ -359,6 +367,8 @@ class TxqModel:
         if offer:
             if drew:
                 self.count("offer_meets_draw")
+            if inp.seed is not None:
+                self.count("seed_meets_draw")
             window = self.draw(exponent(cfg.sync_be))
             if live:
                 self.tsu_state = "wait"
@@ -441,12 +451,12 @@ class Bench:
         dut = self.dut
         for name in ("cmd_queue", "cmd_free", "cmd_desc", "cmd_neighbor", "cmd_length",
                      "cmd_asn_offset", "nbr_write", "nbr_index", "nbr_key", "nbr_valid",
-                     "ev_slot_start", "ev_prefetch", "ev_time_lost", "ev_stopped",
-                     "cell_valid", "cell_slotframe", "cell_tx", "cell_rx", "cell_shared",
-                     "cell_sync", "cell_neighbor", "cell_channel", "cell_countdown",
-                     "cell_sync_candidate", "out_valid", "out_tsu", "out_desc", "out_shared",
-                     "out_kind", "out_corr", "dup_valid", "dup_key", "dup_dsn", "rec_valid",
-                     "rec_index", "rec_dsn"):
+                     "seed_write", "seed_value", "ev_slot_start", "ev_prefetch", "ev_time_lost",
+                     "ev_stopped", "cell_valid", "cell_slotframe", "cell_tx", "cell_rx",
+                     "cell_shared", "cell_sync", "cell_neighbor", "cell_channel",
+                     "cell_countdown", "cell_sync_candidate", "out_valid", "out_tsu", "out_desc",
+                     "out_shared", "out_kind", "out_corr", "dup_valid", "dup_key", "dup_dsn",
+                     "rec_valid", "rec_index", "rec_dsn"):
             getattr(dut, name).value = 0
 
     def drive_levels(self):
@@ -480,6 +490,9 @@ class Bench:
             dut.nbr_index.value = inp.nbr[0]
             dut.nbr_key.value = inp.nbr[1]
             dut.nbr_valid.value = int(inp.nbr[2])
+        if inp.seed is not None:
+            dut.seed_write.value = 1
+            dut.seed_value.value = inp.seed
         if inp.outcome is not None:
             o = inp.outcome
             dut.out_valid.value = 1
@@ -571,6 +584,9 @@ class Bench:
                 got, want = got[:3] + got[4:], want[:3] + want[4:]
             if got != want:
                 self.fail(f"neighbor entry {q}: got {got}, expected {want}")
+        lfsr = int(dut.lfsr_state.value)
+        if lfsr != self.model.lfsr:
+            self.fail(f"LFSR {lfsr:#06x}, expected {self.model.lfsr:#06x}")
         plan_valid = int(dut.plan_valid.value)
         if plan_valid != int(self.model.plan_valid):
             self.fail(f"plan_valid {plan_valid}, expected {int(self.model.plan_valid)}")
@@ -1241,6 +1257,40 @@ async def test_tsu_frames(dut):
 
 
 @cocotb.test()
+async def test_lfsr_seed(dut):
+    """LFSR_SEED loads the LFSR, 0 loads 0xACE1, and the draws of its cycle step from the seed."""
+    bench = await setup(dut, seed=5)
+    # check_state compares the unit's LFSR with the model's in every cycle
+    dut._log.info("a seed write, then a seed of 0")
+    await bench.cycle(seed=0x1234)
+    assert bench.model.lfsr == 0x1234
+    await bench.cycle(seed=0)
+    assert bench.model.lfsr == LFSR_RESET
+    await bench.cycle()
+
+    dut._log.info("a seed write meets an outcome draw")
+    bench.cfg.max_retries = 15
+    await bench.queue(0, 3)
+    await bench.lock(0, 3)
+    be = min(bench.be(3) + 1, 7)
+    await bench.cycle(outcome=Outcome(0, NO_ACK, shared=True), seed=0xBEEF)
+    first = lfsr_step(0xBEEF)
+    assert bench.window(3) == first & ((1 << be) - 1) and bench.model.lfsr == first
+
+    dut._log.info("a seed write meets an outcome draw and a TSU offer")
+    await bench.lock(0, 3)
+    be = min(bench.be(3) + 1, 7)
+    bench.cfg.sync_be = 7
+    bench.tsu_valid = True
+    await bench.cycle(outcome=Outcome(0, NO_ACK, shared=True), seed=0x0001)
+    first, second = lfsr_draws(2, 0x0001)
+    assert bench.window(3) == first & ((1 << be) - 1)
+    assert bench.model.tsu_window == second & 0x7F and bench.model.lfsr == second
+    bench.tsu_valid = False
+    await bench.idle(2)
+
+
+@cocotb.test()
 async def test_tsu_window_candidates(dut):
     """The TSU window counts slots with a SYNC TX candidate, and a grant needs a SYNC TX cell."""
     bench = await setup(dut, seed=4)
@@ -1332,6 +1382,8 @@ class Driver:
             kwargs["nbr"] = (rng.randrange(NUM_NBR), rng.choice(self.keys), rng.random() < 0.8)
         if rng.random() < 0.04:
             kwargs["record"] = (rng.randrange(NUM_NBR), rng.randrange(4))
+        if rng.random() < 0.01:
+            kwargs["seed"] = rng.choice((0, rng.getrandbits(16)))
         kwargs["dup"] = (rng.choice(self.keys), rng.randrange(4))
 
         # Slot clock: run, stop and restart; a prefetch every 16 cycles
@@ -1423,7 +1475,7 @@ async def test_random_traffic(dut):
     events = await random_run(dut, seed=11, cycles=30000)
     dut._log.info(f"events {sorted(events.items())}")
     for name in ("lock", "refused", "countdown", "outcome_draw", "retry_limit", "tsu_grant",
-                 "tsu_countdown",
+                 "tsu_countdown", "seed", "seed_meets_draw",
                  "tsu_offer_refused", "tsu_hold_refused", "tsu_stop_refused",
                  *(f"outcome{k}" for k in range(5))):
         assert events.get(name, 0) > 0, f"random traffic never reached {name}"
