@@ -880,29 +880,27 @@ and it gives no candidates.
 Start index
 ~~~~~~~~~~~
 
-When a slotframe starts, with counter c0, link count n and START_INDEX i,
-the walk first reads link i − 1, or link n − 1 when i is 0, and then walks
-from the resulting pointer. The rules are:
+When a slotframe starts, with counter c0, link count n and START_INDEX i
+(six bits, 0 to 32), the walk first reads link i − 1 when i is above 0, and
+then walks from pointer i. The rules are:
 
 .. list-table::
    :header-rows: 1
 
    * - case
      - rule
-   * - n = 0
-     - i must be 0, nothing is read
    * - i > n
      - error
+   * - i = 0
+     - nothing is read before the walk, whose first read of link 0 (when
+       n > 0) must not be below c0
    * - 1 ≤ i ≤ n
      - link i − 1 must have an offset below c0, and the walk's first read of
        link i (when i < n) must not be below c0
-   * - i = 0, n ≥ 1
-     - if link n − 1 has an offset below c0, the pointer starts at the end of
-       the list and waits for the wrap; otherwise it starts at 0, and link 0
-       must not be below c0
 
-So an index of 0 also names the end of the list, which is the only way to
-give it when n is 32.
+An index equal to n starts the pointer at the end of the list, where it
+waits for the wrap, so a bank of 32 links whose offsets are all below c0
+takes index 32.
 
 Changes and moduli
 ~~~~~~~~~~~~~~~~~~

@@ -194,7 +194,7 @@ package cty_tsch_pkg;
     logic                    enable;
     logic [LINK_COUNT_W-1:0] count0;
     logic [LINK_COUNT_W-1:0] count1;
-    logic [LINK_IDX_W-1:0]   start_index;
+    logic [LINK_COUNT_W-1:0] start_index;
   } slotframe_cfg_t;
 
   typedef struct packed {

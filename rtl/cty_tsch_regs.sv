@@ -150,8 +150,8 @@ module cty_tsch_regs
   } sf_ctrl_word_t;
 
   typedef struct packed {
-    logic [10:0]             reserved_hi;
-    logic [LINK_IDX_W-1:0]   start_index;
+    logic [9:0]              reserved_hi;
+    logic [LINK_COUNT_W-1:0] start_index;
     logic [1:0]              reserved_mid;
     logic [LINK_COUNT_W-1:0] count1;
     logic [1:0]              reserved_lo;

@@ -437,18 +437,21 @@ module cty_tsch_sched
         if (active_q[sf_q]) begin
           if (frame_bad) begin
             fail[sf_q] = 1'b1;
-          end else if (restart_q[sf_q]) begin
-            if (link_count == '0) begin
-              restart_clear = 1'b1;
-              ptr_en = 1'b1;
-              ptr_d = '0;
-            end else begin
-              before_d = 1'b1;
+          end else if (restart_q[sf_q] && (start_index == '0)) begin
+            restart_clear = 1'b1;
+            ptr_en = 1'b1;
+            ptr_d = '0;
+            if (link_count != '0) begin
+              before_d = 1'b0;
               read_load = 1'b1;
-              read_addr_d[LINK_IDX_W-1:0] = (start_index == '0) ?
-                  LINK_IDX_W'(link_count - 1'b1) : LINK_IDX_W'(start_index - 1'b1);
+              read_addr_d[LINK_IDX_W-1:0] = '0;
               walk_d = WALK_READ;
             end
+          end else if (restart_q[sf_q]) begin
+            before_d = 1'b1;
+            read_load = 1'b1;
+            read_addr_d[LINK_IDX_W-1:0] = LINK_IDX_W'(start_index - 1'b1);
+            walk_d = WALK_READ;
           end else if (ptr < link_count) begin
             before_d = 1'b0;
             read_load = 1'b1;
@@ -465,19 +468,16 @@ module cty_tsch_sched
       // Register the link word, because the RAM output arrives late in the cycle
       WALK_LOAD: walk_d = WALK_DATA;
 
-      // Place the pointer from the link before the start index
-      // At index 0 that link is the last one, and a counter past it leaves
-      // the pointer at the end of the list until the wrap.
+      // Place the pointer at the start index once the link before it is below the counter
       WALK_DATA: begin
         walk_d = WALK_NEXT;
         if (before_q && active_q[sf_q]) begin
           restart_clear = 1'b1;
-          if (link_bad || ((start_index != '0) && !link_below)) begin
+          if (link_bad || !link_below) begin
             fail[sf_q] = 1'b1;
           end else begin
             ptr_en = 1'b1;
-            if (start_index != '0) ptr_d = start_index;
-            else ptr_d = link_below ? link_count : '0;
+            ptr_d  = start_index;
             if (ptr_d < link_count) begin
               before_d = 1'b0;
               read_load = 1'b1;

@@ -42,7 +42,7 @@ module cty_tsch_sched_tb
     input logic [NUM_SLOTFRAMES-1:0]                   sf_enable,
     input logic [NUM_SLOTFRAMES-1:0][LINK_COUNT_W-1:0] sf_count0,
     input logic [NUM_SLOTFRAMES-1:0][LINK_COUNT_W-1:0] sf_count1,
-    input logic [NUM_SLOTFRAMES-1:0][  LINK_IDX_W-1:0] sf_start_index,
+    input logic [NUM_SLOTFRAMES-1:0][LINK_COUNT_W-1:0] sf_start_index,
     input logic [     HOP_LEN_W-1:0]                   hop_len,
     input logic [       HOP_MAX-1:0][   CHANNEL_W-1:0] hop_list,
     input logic [NUM_SLOTFRAMES-1:0]                   cmd_enable_write,

@@ -156,14 +156,12 @@ class ScheduleModel:
             c = walker.count
             if walker.restart:
                 walker.restart = False
-                if n == 0:
-                    walker.ptr = 0
-                else:
-                    before = links[n - 1 if idx == 0 else idx - 1]
-                    if self.bad_link(before, walker) or (idx != 0 and before.ts >= c):
+                if idx > 0:
+                    before = links[idx - 1]
+                    if self.bad_link(before, walker) or before.ts >= c:
                         self.fail(sf, target)
                         continue
-                    walker.ptr = idx if idx else (n if before.ts < c else 0)
+                walker.ptr = idx
             failed = False
             while walker.ptr < n:
                 link = links[walker.ptr]
@@ -298,7 +296,7 @@ class Bench:
             enable |= int(frame.enable) << sf
             count0 |= frame.counts[0] << (6 * sf)
             count1 |= frame.counts[1] << (6 * sf)
-            index |= frame.start_index << (5 * sf)
+            index |= frame.start_index << (6 * sf)
         write("sf_size", size)
         write("sf_enable", enable)
         write("sf_count0", count0)
@@ -583,7 +581,7 @@ def start_index(links, counter):
     for i, link in enumerate(links):
         if link.ts >= counter:
             return i
-    return len(links) if len(links) < 32 else 0
+    return len(links)
 
 
 @cocotb.test()
@@ -707,7 +705,7 @@ async def test_start_index_middle(dut):
              Link(70, 0, tx=True, rx=True, nbr=NBR_ANY)]
     hop_config(bench, 1)
     bench.frames[0] = Frame(101, links, start_index=3)
-    bench.frames[1] = Frame(3, [Link(0, 0, rx=True)], start_index=0)
+    bench.frames[1] = Frame(3, [Link(0, 0, rx=True)], start_index=1)
     await bench.write_bank(0, 0, links)
     await bench.write_bank(1, 0, bench.frames[1].banks[0])
     await bench.run(1_000_051)
@@ -741,10 +739,10 @@ async def test_start_index_wrong(dut):
 
 @cocotb.test()
 async def test_start_index_ends(dut):
-    """Index rules at the list ends: wrap at index 0, index at the count, above it, empty."""
+    """Index rules at the list ends: index 0, the count up to 32, above the count, empty."""
     cases = [
         # (links, size, asn, index, error)
-        ([Link(2, rx=True), Link(5, rx=True)], 10, 107, 0, False),
+        ([Link(2, rx=True), Link(5, rx=True)], 10, 107, 0, True),
         ([Link(2, rx=True), Link(5, rx=True)], 10, 107, 2, False),
         ([Link(2, rx=True), Link(5, rx=True)], 10, 104, 0, True),
         ([Link(2, rx=True), Link(5, rx=True)], 10, 104, 3, True),
@@ -753,7 +751,11 @@ async def test_start_index_ends(dut):
         ([Link(2, rx=True), Link(5, rx=True)], 10, 102, 1, True),
         ([], 10, 104, 0, False),
         ([], 10, 104, 1, True),
-        ([Link(i, rx=True) for i in range(32)], 40, 35, 0, False),
+        ([Link(i, rx=True) for i in range(32)], 40, 35, 0, True),
+        ([Link(i, rx=True) for i in range(32)], 40, 35, 32, False),
+        ([Link(i, rx=True) for i in range(32)], 40, 35, 33, True),
+        ([Link(i, rx=True) for i in range(32)], 40, 31, 31, False),
+        ([Link(i, rx=True) for i in range(32)], 100, 50, 32, False),
     ]
     bench = Bench(dut, seed=8, length=600, prefetch=100)
     await bench.start()
