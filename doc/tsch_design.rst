@@ -610,6 +610,12 @@ because a LOCKED descriptor never leaves the order. With four descriptors
 this takes six flops and a few comparators, where nine FIFOs would need a
 pointer pair each.
 
+A QUEUE command is judged on the state at the start of its cycle. It is
+accepted for a FREE descriptor with LENGTH from 1 to 125, NEIGHBOR 0 to 7 or
+15, and ASN_OFFSET either 0 or from 3 to LENGTH − 5, and refused with
+``txq_regs_desc_refused`` otherwise. An ASN_OFFSET of 1 or 2 is refused
+because the ASN would replace the frame control or the DSN.
+
 In P the eligible heads are those that the cell serves (its own neighbor,
 or every queue for a cell to 15), and on a shared cell only those whose
 window is 0. The oldest eligible head is locked at the end of P. A TSU frame

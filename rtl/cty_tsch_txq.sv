@@ -53,6 +53,8 @@ module cty_tsch_txq
   localparam int unsigned BACKOFF_W = EXP_W + WINDOW_W;
   localparam int unsigned TSU_COUNT_W = WINDOW_W + HOLD_W;
   localparam int unsigned ASN_FIELD_BYTES = 5;
+  // Bytes 0 to 2 hold the frame control and the DSN, which the ASN must not replace
+  localparam int unsigned ASN_OFFSET_MIN = 3;
   localparam logic [EXP_W-1:0] EXP_MAX = EXP_W'(WINDOW_W);
   localparam logic [LFSR_W-1:0] LFSR_RESET = 16'hACE1;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
@@ -292,8 +294,9 @@ module cty_tsch_txq
         (command.length <= PHR_LEN_W'(FRAME_MAX_BYTES)) &&
         (!command.neighbor[NBR_W-1] || (command.neighbor == NBR_ANY)) &&
         ((command.asn_offset == '0) ||
-         (({1'b0, command.asn_offset} + (PHR_LEN_W + 1)'(ASN_FIELD_BYTES)) <=
-          {1'b0, command.length}));
+         ((command.asn_offset >= PHR_LEN_W'(ASN_OFFSET_MIN)) &&
+          (({1'b0, command.asn_offset} + (PHR_LEN_W + 1)'(ASN_FIELD_BYTES)) <=
+           {1'b0, command.length})));
     queue_accept = command.queue && (state == DESC_FREE) && fields_ok;
     queue_refused = command.queue && !queue_accept;
     free_accept = command.free &&

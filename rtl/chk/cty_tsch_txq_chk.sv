@@ -284,6 +284,12 @@ module cty_tsch_txq_chk
       lfsr
   ));
 
+  // Accept no ASN field over the frame control or the DSN
+  a_queue_asn_offset :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      queue_accept |-> (regs_txq_desc_cmd.asn_offset == '0) ||
+      (regs_txq_desc_cmd.asn_offset >= PHR_LEN_W'(3)));
+
   // Keep the DESC_REFUSED strobe to its commands
   a_refused_command :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

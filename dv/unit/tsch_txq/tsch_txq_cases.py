@@ -261,7 +261,7 @@ class TxqModel:
             if inp.cmd[0] == "queue":
                 _, d, neighbor, length, asn_offset = inp.cmd
                 fields_ok = (1 <= length <= FRAME_MAX and (neighbor < 8 or neighbor == NBR_ANY)
-                             and (asn_offset == 0 or asn_offset <= length - 5))
+                             and (asn_offset == 0 or 3 <= asn_offset <= length - 5))
                 if start[d] == FREE and fields_ok:
                     queue_cmd = inp.cmd
                 else:
@@ -723,7 +723,8 @@ async def test_queue_commands(dut):
         ((0, 1, 0, 0), True), ((0, 1, 126, 0), True), ((0, 8, 20, 0), True),
         ((0, 14, 20, 0), True), ((0, 1, 20, 16), True), ((0, 1, 4, 1), True),
         ((0, 1, 20, 15), False), ((0, 1, 125, 120), False), ((0, 1, 1, 0), False),
-        ((0, 7, 5, 0), False),
+        ((0, 7, 5, 0), False), ((0, 1, 20, 1), True), ((0, 1, 20, 2), True),
+        ((0, 1, 20, 3), False), ((0, 1, 8, 3), False), ((0, 1, 7, 3), True),
     ]
     for (d, neighbor, length, asn), refused in cases:
         dut._log.info(f"QUEUE neighbor {neighbor} length {length} asn offset {asn}")
