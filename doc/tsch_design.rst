@@ -832,8 +832,8 @@ A stop command while running suppresses later prefetch strobes and ends the
 schedule in the cycle in which the next slot start is reached, with the stop
 strobe and without a slot start strobe. A stop command in a slot start cycle
 applies to the slot that starts. A stop command in c or earlier withdraws the
-prefetch of P, and one in P lets it through. A stop command while pending stops the schedule in its own
-cycle.
+prefetch of P, and one in P lets it through. A stop command while pending
+stops the schedule in its own cycle.
 
 Area
 ~~~~
@@ -972,11 +972,11 @@ Unit tests
 
 dv/unit/tsch_sched runs the scheduler with cty_tsch_slot, a network time
 model and a RAM model whose grant stalls at random, and compares every
-prefetch cell and countdowns, slot start and error with a Python model of the
-walker and cell rules. It checks every prefetch in the cycle after the first one in
-which network time has reached the instant. Its tests cover the walk and its
-read timing, the prefetch cycle against a stop or a step, the start
-index in the middle and at the list ends, a wrong index, the range errors,
-cell priority, the countdown of a shared link that is not chosen, a bank
-swap, enable, resize and L changes while running, random
-schedules, start and stop, and the instants of the sequencer.
+prefetch cell and countdowns, slot start and error with a Python model of
+the walker and cell rules. It checks every prefetch in the cycle after the
+first one in which network time has reached the instant. Its tests cover the
+walk and its read timing, the prefetch cycle against a stop or a step, the
+start index in the middle and at the list ends, a wrong index, the range
+errors, cell priority, the countdown of a shared link that is not chosen, a
+bank swap, enable, resize and L changes while running, random schedules,
+start and stop, and the instants of the sequencer.
