@@ -701,6 +701,7 @@ async def test_sync_low_while_running(dut):
     await a.set_slotframe(0, 1, [Link(0, 0, tx=True, rx=True, neighbor=1)])
     await b.set_slotframe(0, 1, [Link(0, 0, rx=True)])
     await a.write("NBR1", ADDR[1] | 1 << 16)
+    await b.write("NBR0", ADDR[0] | 1 << 16)
     body = unicast(9)
     await a.write_frame(0, body)
     asn0 = 900
