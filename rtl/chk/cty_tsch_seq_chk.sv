@@ -44,11 +44,12 @@ module cty_tsch_seq_chk
       .reset_seen(reset_seen)
   );
 
-  // Count the planned frames still owed an outcome
+  // Count the planned host frames still owed an outcome
+  // A granted TSU frame gets no outcome, so it is left out of the count.
   logic [1:0] open_q;
   logic       plan_in;
 
-  assign plan_in = txq_seq_plan_valid && txq_seq_plan.frame;
+  assign plan_in = txq_seq_plan_valid && txq_seq_plan.frame && !txq_seq_plan.tsu;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) open_q <= '0;
@@ -71,6 +72,10 @@ module cty_tsch_seq_chk
 
   a_outcome_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) open_q <= 2'd2);
+
+  a_outcome_host :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      seq_txq_outcome.valid |-> !seq_txq_outcome.tsu);
 
   a_plan_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
