@@ -809,7 +809,10 @@ with o = T − x.
   exceeds AGE_LIMIT × 2\ :sup:`9`, which keeps the limit to within
   128 ticks. Every AGE_LIMIT above 0x2_0000 acts as 0x2_0000
   (2\ :sup:`33` ticks, about 107 s), the largest age that the fit's x
-  differences hold.
+  differences hold. An AGE_LIMIT write takes effect at the next age test of
+  a running fit. If the refit after a suspect newest point then finds no
+  point left, the fit is dropped (FIT_DROP) and the suspect is let go at the
+  next point.
 * Offsets are compared in 1/64 tick, as ⌊T × 64⌋ − x × 64 modulo
   2\ :sup:`54`, with differences taken as signed. A point whose offset
   differs from the newest by 2\ :sup:`31`/64 ticks (about 0.42 s) or more
