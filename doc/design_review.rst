@@ -534,6 +534,405 @@ software change one compare channel without a read-modify-write.
        test_header_agrees
 
 
+TSCH plan review
+----------------
+
+The architecture plan of Clarity-TSCH was reviewed against the requirements
+and the TSU's architecture by working concrete cases through it, in
+ordinary operation, at limits and mode changes, and against its budgets.
+The plan was fixed for every finding. The fix column gives each rule as the
+interface specification, or the integration guide where it is named, now
+states it, by section title. Tests are named as pytest collects them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - test or run
+   * - T1
+     - high
+     - The prefetch locks a frame for the next slot, and a time step, a
+       stop, a falling sync flag or an overrun slot then keeps it off the
+       air. No outcome ever unlocks it, so every later frame to that
+       neighbor waits behind it for good.
+     - Every planned frame that does not go on air gets NOT_SENT and is
+       QUEUED again with its retries, backoff and queue place unchanged. A
+       frame on air whose ACK window is cut gets NO_ACK ("Outcomes",
+       "Stop", "Time loss", "Sync loss" and "Slot end").
+     - test_tsch_queue[test_not_sent_paths],
+       test_tsch_queue[test_slot_cut_not_sent],
+       test_tsch_sched[test_run_cleared_each_phase],
+       test_tsch_sched[test_sync_low_while_running],
+       test_tsch_txq[test_queue_order]; model/tsch_prefetch.m
+   * - T2
+     - high
+     - The TSU commits a sync frame and sends nothing else until it ends.
+       While the schedule is stopped or scanning, after SCHED_ERROR, without
+       a SYNC TX link, or with the sync flag low, no cell grants the frame,
+       so a root stops flooding and its followers time out.
+     - The block refuses a TSU frame with ``tsch_tsu_cca_abort`` before any
+       tx_start: in the cycle after an offer made while stopped or pending,
+       when the schedule stops, when its granted slot cannot send it, and
+       after SYNC_HOLD_MAX slots without a grant. The TSU then retries with
+       its own backoff ("TSU frames in SYNC cells"). Bounds (1) to (3) of
+       the integration guide relate the SYNC cell spacing, SYNC_BE and
+       SYNC_HOLD_MAX to SYNC_PERIOD and ROOT_TIMEOUT ("Sync cells and the
+       TSU's timing").
+     - test_tsch_sched[test_tsu_frames_refused],
+       test_tsch_sched[test_tsu_flood_after_restart],
+       test_tsch[test_reset_first_cycle], test_tsch_txq[test_tsu_frames],
+       test_net_tsch[test_cold_start_chain] (a root floods through SYNC
+       cells with the TSU in the loop); none yet for a granted TSU frame
+       whose TX valid instant finds the sync flag low
+   * - T3
+     - high
+     - A relayed sync frame carries the low byte of the TSU's sequence as
+       its DSN. The receiver records it, then acknowledges and silently
+       drops the sender's next data frame that has the same DSN. A reset or
+       a rewritten neighbor entry leaves a stale record in the same way.
+       And when a delivery took the last RX buffer and its ACK was lost,
+       the retry is NACKed for want of a buffer, so the sender reports
+       NO_ACK for a delivered frame and its host sends it again.
+     - The duplicate test applies only to frames that need an ACK and comes
+       before the buffer test. The record is written only when such a frame
+       is delivered, and its valid bit is cleared by reset and by every host
+       write of the entry. TSU sync frames, broadcasts, beacons and frames
+       without AR never touch it ("ACK decision").
+     - test_tsch_queue[test_duplicate_rules] (a sync frame and a broadcast
+       with the next data frame's DSN, a rewritten entry, DSN 255 to 0),
+       test_tsch_queue[test_duplicate_ack_lost_full],
+       test_tsch_rx[duplicate_record], test_tsch_txq[test_duplicate_test],
+       test_tsch_txq[test_reset_mid_traffic]; model/tsch_ack.m
+   * - T4
+     - high
+     - cty_tsch is reset while the TSU's frame is past tx_start. The TSU can
+       no longer abort it, and after reset the block takes the rest of the
+       frame as a new offer, so the radio gets a PHR from the middle of a
+       frame.
+     - cty_tsu, cty_tsch and the radio's digital interface share one reset
+       ("Ports", and "Reset" of the integration guide). In the radio
+       contract valid falling before the last byte ends a transmission
+       ("Radio interface").
+     - test_tsch_sched[test_reset_mid_traffic],
+       test_tsch_sched_reset_random_init[21],
+       test_tsch_sched_reset_random_init[22],
+       test_tsch_sched_reset_random_init[23]
+   * - T5
+     - high
+     - RUN is written at network time 1.000 s with START_TIME 1.050 s, and
+       the TSU's first fit then steps network time by +3 s. The start fires
+       at once with every instant already reached, and frames leave at
+       arbitrary times. A START_TIME only 100 ticks ahead also passes and
+       leaves no time for the moduli and the first plan.
+     - A step while the start is pending raises TIME_LOST and nothing
+       starts. A START_TIME less than START_LEAD (1,024 ticks) ahead raises
+       START_LATE. A slot that starts when the start of the following slot
+       is already reached stops the schedule with TIME_LOST ("Start" and
+       "Time loss"). The step strobe comes with the first stepped value
+       ("Time port").
+     - test_tsch[test_start_late_boundary],
+       test_tsch_sched[test_steps_and_late_slots],
+       test_tsch_sched_unit[test_start_and_stop],
+       test_time_port[test_time_port_steps_and_sync] (the TSU's strobe)
+   * - T6
+     - high
+     - A node starts at ASN 1,000,051 in a slotframe of 101 slots with links
+       at offsets 0, 10, 40 and 70. Its counter is 50 but its pointer is at
+       link 0, so the first walk raises SCHED_ERROR, and finding the place
+       by skipping links would be a search of the RAM.
+     - You give the pointer in SFn_LINKS.START_INDEX. Before the first walk
+       the walker checks the link before the index and the link at it, and
+       raises SCHED_ERROR if the index is wrong ("Start index").
+     - test_tsch_sched[test_start_index_and_range_errors],
+       test_tsch_sched_unit[test_start_index_middle],
+       test_tsch_sched_unit[test_start_index_wrong],
+       test_tsch_sched_unit[test_start_index_ends],
+       dv/model/test_tsch_model.py: test_start_in_the_middle_of_a_list
+   * - T7
+     - high
+     - Slotframe 1 is enabled, or resized to 101, at ASN 1,000,050 while
+       running. It takes counter 0 at its next wrap while its neighbors
+       count 50, so every dedicated cell lands 50 slots off. A write of L
+       while running breaks the hopping index in the same way.
+     - An enable, a resize or an L change takes effect at slot A + 2. The
+       serial modulo runs for the ASN of that slot, and the start index is
+       checked first ("Schedule changes while running").
+     - test_tsch_sched[test_changes_while_running] (against a node started
+       with the new values), test_tsch_sched_unit[test_change_running]
+   * - T8
+     - high
+     - An unlocked node joins from a beacon and writes RUN. The TSU's first
+       two fits each step network time and stop the schedule, and before
+       them its time drifts 1 ms in 10 s at 100 ppm, past the RX guard.
+     - A start with the sync flag low is refused with RUN_REFUSED
+       ("Start"). The join scans until the TSU locks as a follower, then
+       takes the ASN and the time from a beacon received after the lock, and
+       the integration guide gives the expected join time ("Joining" and
+       "Expected join time").
+     - test_tsch[test_run_refused_without_sync],
+       test_tsch_sched[test_scan_and_join],
+       test_tsch_sched_unit[test_start_and_stop],
+       test_net_tsch[test_cold_start_chain]
+   * - T9
+     - high
+     - With bytes on consecutive cycles a 127-byte frame needs 63 writes of
+       a 16-bit RAM within 127 cycles, against one access in four cycles,
+       and a 32-bit host word took two accesses.
+     - The packet RAM is one RM_IHPSG13_1P_512x32. The RX writer stores one
+       word per four bytes, and every engine holds its request until it is
+       granted and makes none in the three cycles after its grant, with
+       priority RX, TX, scheduler, host, so a host access waits at most four
+       cycles ("Packet RAM" and "Buffers and metadata").
+     - test_tsch_queue[test_rx_back_to_back_host_wait] (seven 127-byte
+       frames at one byte per cycle while the host reads the RAM window back
+       to back), test_tsch[test_ram_window]; mem checker a_regs_wait,
+       regs checker a_ram_wait
+   * - T10
+     - high
+     - The radio counts its lead on its own clock, so with clocks 400 ppm
+       apart a 38,400-tick lead puts the SFD 15 ticks off, against the
+       plan's first target of ±2 ticks.
+     - The TX and ACK SFD instants are held to ±1 us with clocks up to
+       400 ppm apart ("Targets"), which a guard time of about 1 ms meets
+       with a wide margin.
+     - test_tsch_queue[test_unicast_ack_timing] (nodes at +200 and
+       −200 ppm), test_tsch_queue[test_unicast_long_lead] (the 38,400-tick
+       lead), test_tsch[test_tx_cell_sends],
+       test_tsch_sched[test_default_template_tx_instant]
+   * - T11
+     - high
+     - A slot at the default template is 800,000 cycles and frame ends
+       follow air time, so a three-node network test of about 200 slots
+       runs for 30 to 80 minutes.
+     - US_TICKS and BYTE_TICKS let tests run the template arithmetic in
+       slots of a few thousand cycles ("Timeslot template and instants").
+       Most tests start their schedules directly, on a time port modelled
+       in the SystemVerilog harness, and the default template runs for a
+       few slots only.
+     - none yet (the run time of the TSCH tests in CI has not been
+       recorded)
+   * - T12
+     - medium
+     - With L = 1 a link with channel offset 1 indexes past the hopping
+       list and takes a stale channel, and neighbor indices 8 to 14 alias
+       onto entries 0 to 7.
+     - A channel offset at or above L and a neighbor index from 8 to 14
+       stop the slotframe with SCHED_ERROR, like a bad timeslot offset
+       ("Walker").
+     - test_tsch_sched[test_start_index_and_range_errors],
+       test_tsch_sched_unit[test_range_errors],
+       dv/model/test_tsch_model.py: test_walker_errors
+   * - T13
+     - medium
+     - A secured unicast frame with AR is delivered but never acknowledged,
+       so its sender uses up its retries and reports NO_ACK, and a resend
+       is a duplicate.
+     - The block has no link-layer security. A secured frame is filtered,
+       delivered and acknowledged like an unsecured one, with the unsecured
+       Enhanced ACK ("Frames").
+     - test_tsch_queue[test_secured_frame_acked]
+
+
+TSCH model-checking findings
+----------------------------
+
+The ACK, retry and duplicate protocol and the prefetch pipeline were
+model-checked before the RTL, with model/tsch_ack.m and
+model/tsch_prefetch.m (see "TSCH models" in the test plan). Rows TM1 to TM8
+are the counterexamples that a model gave with one of its rules switched
+back to a rejected choice. The default run of ``make model`` checks each of
+these rules. Rows TM9 to TM17 are choices that the models had to make where
+the plan was silent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 32 24
+
+   * - id
+     - case
+     - rule
+     - test or run
+   * - TM1
+     - ACK model without the host's DSN limit. The receiver's host keeps its
+       only RX buffer full, so frames 2 to 4 are NACKed at every attempt and
+       end NO_ACK, and the host queues them again as new frames. With the
+       model's 2-bit DSN, frame 5 carries the DSN of the delivered frame 1,
+       matches the record, and is acknowledged, dropped and reported OK.
+     - The host must not queue a frame to a neighbor once 255 frames to it
+       have been queued since the newest one reported OK, counting from
+       reset as if the frame before the first had been OK. The interface
+       specification does not state this rule yet. Clearing the record at a
+       NACK only narrows the case to 255 frames lost on air, and is not part
+       of the specification.
+     - model/tsch_ack.m; none yet in simulation
+   * - TM2
+     - ACK model with the buffer test ahead of the duplicate test. Frame 0
+       takes the only buffer, its ACK is lost, and its retry is NACKed for
+       want of a buffer, so a delivered frame ends NO_ACK.
+     - The duplicate test comes before the buffer test ("ACK decision"),
+       as for T3.
+     - test_tsch_queue[test_duplicate_ack_lost_full],
+       dv/model/test_tsch_model.py: test_rx_buffers_and_duplicates;
+       model/tsch_ack.m
+   * - TM3
+     - ACK model in which a neighbor offers its next frame while an earlier
+       one is LOCKED. Frames 0 and 1 go to one neighbor, and the prefetch of
+       slot N + 1 comes before the outcome of slot N and locks frame 1.
+       Frame 0 is delivered but its ACK is lost, frame 1 is delivered and
+       becomes the record, and the retry of frame 0 is then delivered a
+       second time, after frame 1, or NACKed. The prefetch comes first when
+       an overlapping frame holds rx_on in the ACK window until the slot is
+       cut, or when PREFETCH is above about 2,000 us.
+     - A neighbor whose head is LOCKED offers nothing until the head's
+       outcome, the broadcast queue included ("Cell choice"). At the default
+       template an Enhanced ACK to a maximum frame ends before the prefetch,
+       so the rule costs no throughput.
+     - test_tsch_txq[test_queue_order] (prefetch before the outcome); txq
+       checker a_locked_head; model/tsch_ack.m; none yet at the top level
+       with PREFETCH set so that the prefetch precedes a lost ACK
+   * - TM4
+     - ACK model in which sync frames write the record. A broadcast sync
+       frame of the sender carries DSN 0, the DSN of its next data frame,
+       which is then acknowledged, dropped as a duplicate and reported OK.
+     - TSU sync frames, broadcasts, beacons and frames without AR never
+       touch the record ("ACK decision"), as for T3.
+     - test_tsch_queue[test_duplicate_rules],
+       test_tsch_rx[duplicate_record], test_tsch_rx[sync_frame_report],
+       dv/model/test_tsch_model.py: test_beacons_never_touch_the_record;
+       model/tsch_ack.m
+   * - TM5
+     - Pipeline model in which the sequencer drops its held plan at a time
+       step. Descriptor 0, locked at P and held for the next slot, stays
+       LOCKED with no owner.
+     - At a step the held plan, and the frame of the current slot if it is
+       not yet on air, get NOT_SENT, and a frame on air finishes with its
+       outcome ("Time loss"). This is the fix of T1.
+     - test_tsch_queue[test_not_sent_paths]; seq checker
+       a_outcome_planned, txq checker a_locked_owed;
+       model/tsch_prefetch.m
+   * - TM6
+     - Pipeline model in which the sequencer takes a plan only while the
+       schedule runs. The prefetch locks descriptor 0 in P, network time
+       steps in P + 1, the cycle in which the plan is shown, and the plan is
+       ignored, so the descriptor stays LOCKED for good.
+     - The sequencer takes every plan shown in P + 1, also after a step in
+       P or P + 1, and gives it NOT_SENT ("Outcomes" and "Requests that
+       meet").
+     - test_tsch_sched_unit[test_prefetch_cycle] (a step in P, scheduler
+       alone); model/tsch_prefetch.m; none yet for a step in P + 1 or
+       P + 2 with a frame planned, followed by a FREE of it
+   * - TM7
+     - Pipeline model in which a FREE in P is applied after the lock. The
+       FREE of descriptor 0 reaches the queue in the prefetch cycle that
+       locks it, and the plan names a FREE descriptor.
+     - The lock wins, and the FREE is refused with DESC_REFUSED ("Requests
+       that meet").
+     - test_tsch_queue[test_prefetch_host_commands],
+       test_tsch_txq[test_requests_that_meet]; model/tsch_prefetch.m
+   * - TM8
+     - Pipeline model in which an outcome's backoff wins over a neighbor
+       write. A frame to neighbor 1 on a shared cell ends CCA_BUSY in the
+       cycle in which a host write of neighbor 1 reaches the queue, and the
+       write's reset of BE and window is lost.
+     - The write wins over the outcome's backoff and the countdown, while
+       the descriptor follows the outcome and the LFSR still steps for its
+       draw ("Requests that meet").
+     - test_tsch_txq[test_requests_that_meet]; model/tsch_prefetch.m
+   * - TM9
+     - What "delivered at most once" means. A frame is one queued
+       descriptor with one DSN, with all its hardware retries, and a retry
+       sends the same buffer, so the same DSN. A host that resends a
+       payload after NO_ACK queues a new frame with the next DSN, so a
+       payload whose frame was delivered but whose ACKs were all lost is
+       delivered twice.
+     - The block delivers a frame at most once, apart from TM10, and an
+       upper layer that needs each payload exactly once numbers its
+       payloads. The host gives every new frame to a neighbor the next DSN.
+       The interface specification does not state this yet.
+     - test_tsch_queue[test_ack_lost_retries] (three attempts whose ACKs
+       are all lost, one delivery); model/tsch_ack.m
+   * - TM10
+     - A host write of the sender's neighbor entry, or a reset of the
+       receiver, between the delivery of a frame and its retry after a lost
+       ACK.
+     - The write or the reset clears the record, so the retry is delivered
+       a second time ("ACK decision" and "Requests that meet").
+     - test_tsch_queue[test_duplicate_rules],
+       test_tsch_rx[duplicate_record], test_tsch_txq[test_duplicate_test];
+       model/tsch_ack.m
+   * - TM11
+     - Frames to one receiver queued under two neighbor indices (unicast
+       frames queued to 15, for example), or two senders whose 16-bit keys
+       are equal. Two frames to one receiver can then be in flight one
+       after the other, or two senders share one record, and the duplicate
+       test can take a new frame for a repeat. The ACK model leaves both
+       out.
+     - Queue every frame to one receiver under one neighbor index ("ACK
+       decision"). The lowest matching index answers the duplicate test, so
+       senders with equal keys share one record, which the specification
+       does not yet spell out.
+     - test_tsch_txq[test_duplicate_test] (the lowest index answers); none
+       yet for the host rule, which the block cannot check
+   * - TM12
+     - RUN cleared, or the sync flag low, while a plan is held.
+     - After a stop no further prefetch comes, and the plan already made
+       gets NOT_SENT at the end of the slot in progress. A frame whose TX
+       valid instant finds the sync flag low is not started and gets
+       NOT_SENT ("Stop" and "Sync loss").
+     - test_tsch_sched[test_run_cleared_each_phase],
+       test_tsch_queue[test_not_sent_paths],
+       test_tsch_sched[test_sync_low_while_running];
+       model/tsch_prefetch.m
+   * - TM13
+     - A slot starts while the frame of the slot before it is still on air.
+     - The new slot idles and its plan gets NOT_SENT, and a frame whose
+       valid instant is not reached before its slot ends gets NOT_SENT
+       ("Slot end" and "Outcomes").
+     - test_tsch_queue[test_slot_cut_not_sent]; model/tsch_prefetch.m
+   * - TM14
+     - Several outcomes fall due in one cycle, for example at a step with
+       the frame of the current slot unsent and a plan held.
+     - At most one outcome is given per cycle, and none is merged or
+       dropped. A dropped plan waits one cycle when the outcome of the slot
+       in progress takes the first ("Outcomes").
+     - test_tsch_queue[test_slot_cut_not_sent] (NO_ACK and NOT_SENT in
+       successive cycles); seq checker a_outcome_bound, txq checker
+       a_locked_owed; model/tsch_prefetch.m; none yet for two NOT_SENT
+       outcomes at one step
+   * - TM15
+     - RUN is set again while outcomes are still owed or a frame of the
+       block is still on air. The pipeline model allows it, with those
+       descriptors still LOCKED.
+     - A start while STATUS.RUNNING or PENDING is set is refused with
+       RUN_REFUSED, and RUNNING falls only once no slot runs and no frame
+       of the block is on air ("Start" and "Stop"). A descriptor that
+       waits for its outcome stays LOCKED, and its neighbor offers nothing
+       until the outcome comes.
+     - none yet
+   * - TM16
+     - A FREE of a FREE descriptor, and a FREE that meets the outcome that
+       unlocks its descriptor.
+     - A FREE of a FREE descriptor is taken and does nothing. A FREE of a
+       descriptor that is LOCKED at the start of the cycle is refused with
+       DESC_REFUSED, also in the cycle of its outcome ("Descriptors" and
+       "Requests that meet").
+     - test_tsch_txq[test_queue_commands],
+       test_tsch_txq[test_requests_that_meet]; model/tsch_prefetch.m
+   * - TM17
+     - A neighbor on a shared cell has its head LOCKED and a second frame
+       QUEUED. The pipeline model counts down only a neighbor that offers
+       its head, so there the window is kept.
+     - Every served index that has a QUEUED descriptor and a nonzero window
+       at the start of P counts down ("Prefetch"), so this neighbor counts
+       down. model/tsch_prefetch.m keeps its own rule and has not been run
+       with this one.
+     - test_tsch_txq[test_countdown]; txq checker a_countdown_asked
+
+
 Review of the TSCH specification
 --------------------------------
 
@@ -573,7 +972,9 @@ departures from the architecture.
        TX and SHARED options, in either slotframe, decrements the nonzero
        window of each served index that has a QUEUED descriptor, once per
        index and slot, whichever cell is chosen.
-     - to be assigned
+     - test_tsch_txq[test_countdown_candidates],
+       test_tsch_sched_unit[test_countdown_candidates],
+       test_tsch_txq[test_countdown]; txq checker a_countdown_asked
    * - TR2
      - medium
      - The same holds for the TSU frame's window, which counts only chosen
@@ -588,7 +989,9 @@ departures from the architecture.
        TX and SYNC link, whichever cell is chosen, and the frame is granted
        when w is 0 at the start of P and the chosen cell is a SYNC TX cell.
        The guide defines g from the schedule alone, and bound (1) stands.
-     - to be assigned
+     - test_tsch_txq[test_tsu_window_candidates],
+       test_tsch_sched[test_tsu_frames_granted]; txq checkers
+       a_tsu_window_held and a_tsu_window_count
    * - TR3
      - high
      - The LFSR resets to 0xACE1 on every node and steps only on draws.
@@ -603,7 +1006,8 @@ departures from the architecture.
      - LFSR_SEED at 0x168 loads the LFSR on a write (0 loads 0xACE1) and
        reads its state, and the write wins over a draw in its cycle. The
        guide has you write a node-unique nonzero seed before RUN.
-     - to be assigned
+     - test_tsch_txq[test_lfsr_seed]; txq checkers a_lfsr_seed and
+       a_lfsr_steady; none yet for sibling relays on seeded nodes
    * - TR4
      - medium
      - The duplicate test and the record apply only to frames that get an
@@ -618,7 +1022,9 @@ departures from the architecture.
      - The ACK decision, with the duplicate test, the delivery and the
        record, is taken for every frame that needs an ACK, whether or not
        the ACK goes on air.
-     - to be assigned
+     - test_tsch_sched[test_sync_low_while_running] (receiver's sync
+       flag low), test_tsch_rx[duplicate_record]; none yet for a frame
+       that arrives in an ACK window or after rx_on fell
    * - TR5
      - medium
      - START_INDEX is 5 bits (20:16, header mask 0x001F0000) but must hold
@@ -629,7 +1035,9 @@ departures from the architecture.
        counter above 31.
      - START_INDEX is SFn_LINKS[21:16], 0 to 32, in the specification and the
        header.
-     - to be assigned
+     - test_tsch[test_register_resets_and_access] (field width),
+       test_tsch_sched_unit[test_start_index_ends] (index 32 of a full
+       bank)
    * - TR6
      - medium
      - The join waits for STATUS.SYNC, which a root also sets. By row R1
@@ -644,7 +1052,8 @@ departures from the architecture.
        lock with ROLE follower. Waiting for the lock alone is not enough,
        because a node that has become root stays root unless it hears a
        lower ID.
-     - to be assigned
+     - test_net_tsch[test_cold_start_chain] (every follower joins with
+       ROOT_ELIGIBLE clear)
    * - TR7
      - medium
      - Outcomes are applied "within 8 cycles" and frames delivered
@@ -658,7 +1067,11 @@ departures from the architecture.
      - Each outcome, the delivery (E + 19), RX_DROP and RX_OVERFLOW
        (E + 3), the Enhanced ACK's valid and the IRQ bits now have an exact
        cycle rule, so their order against P and host commands is fixed.
-     - to be assigned
+     - test_tsch_rx[random_traffic] and the other RX unit tests
+       (delivery, RX_DROP and RX_OVERFLOW in their cycles),
+       test_tsch_txq[test_requests_that_meet],
+       test_tsch_queue[test_prefetch_host_commands]; none yet for the
+       outcome cycles of the sequencer
    * - TR8
      - medium
      - The host wait bound (at most four cycles) follows from no stated
@@ -674,7 +1087,10 @@ departures from the architecture.
        until granted and makes none in the three cycles after its grant,
        with priority RX, TX, scheduler, host, so a host access waits at most
        four cycles.
-     - to be assigned
+     - test_tsch_queue[test_rx_back_to_back_host_wait],
+       test_tsch_queue[test_tx_backpressure]; mem checkers a_grant_one to
+       a_regs_wait, tx checker a_word_present; none yet for a TX frame
+       taken at one byte per cycle during back-to-back RX frames
    * - TR9
      - medium
      - "The first free buffer" is not defined for a buffer reserved by a
@@ -686,7 +1102,9 @@ departures from the architecture.
      - A buffer is free when its RX_FULL bit is clear and no frame still
        being written or decided holds it, and a PHR while the writer is busy
        gets no buffer, so a reserved buffer never goes to a second frame.
-     - to be assigned
+     - test_tsch_rx[truncation_and_spacing] (a PHR one cycle too early
+       after a delivered frame), test_tsch_rx[buffers_full],
+       test_tsch_rx[random_traffic]
    * - TR10
      - low
      - No host constraint relates TS_MAX_TX to a maximum frame, and the
@@ -697,7 +1115,7 @@ departures from the architecture.
      - The guide adds US_TICKS × TS_MAX_TX ≥ 128 × BYTE_TICKS + d and
        US_TICKS × TS_MAX_ACK ≥ 18 × BYTE_TICKS + d, and gives the default
        template's d as at most 12,800 ticks.
-     - to be assigned
+     - none yet
    * - TR11
      - low
      - The expected join time assumes that sync cells rotate over the
@@ -708,7 +1126,8 @@ departures from the architecture.
      - The join-time estimate is stated for a slotframe size and L that are
        coprime, and the join steps SCAN_CHANNEL after 2 × L sync periods
        without a sync.
-     - to be assigned
+     - test_net_tsch[test_cold_start_chain] (a slotframe of 3 with
+       L = 2, and the join steps SCAN_CHANNEL as the guide asks)
    * - TR12
      - low
      - The guide says that the index for counter (a + 2) mod SIZE also
@@ -719,7 +1138,7 @@ departures from the architecture.
        and SCHED_ERROR follows.
      - The guide's slot a + 3 rule now also needs (a + 2) mod SIZE to differ
        from SIZE − 1.
-     - to be assigned
+     - none yet
    * - TR13
      - low
      - An enable or a disable is detected by comparing ENABLE with
@@ -734,7 +1153,7 @@ departures from the architecture.
        ENABLE = 1, a SWAP read-modify-write included, restarts the walker at
        A + 2, as intended. SF_ACTIVE follows at the walk for A + 2, and a
        later change before then replaces the earlier one.
-     - to be assigned
+     - none yet
    * - TR14
      - low
      - The outcome of a CTRL write that meets the block's clear of RUN is
@@ -745,7 +1164,7 @@ departures from the architecture.
      - When the block clears RUN in the access phase cycle of a CTRL write,
        the clear wins, the write's RUN bit is lost and its other bits are
        written.
-     - to be assigned
+     - none yet
    * - TR15
      - low
      - Cases with no stated outcome, against the requirement for an
@@ -759,7 +1178,9 @@ departures from the architecture.
        offer that does not grant it, every offer steps the LFSR, an NBR_ANY
        write is ignored, and writes of SFn_SIZE, ENABLE or HOP_LEN while
        pending are forbidden to you, with an unspecified result.
-     - to be assigned
+     - test_tsch_txq[test_tsu_frames],
+       test_tsch_sched[test_tsu_frames_refused] (refused offers step the
+       LFSR); none yet for SYNC_HOLD_MAX = 0 and a write of NBR_ANY
    * - TR16
      - low
      - The ACK decision does not require the filter. With SHORT_ADDR at its
@@ -769,7 +1190,8 @@ departures from the architecture.
        the same while EXT_ADDR is at reset.
      - The ACK decision uses the filter's destination rule, so SHORT_ADDR
        0xFFFE and 0xFFFF never make a frame unicast to this node.
-     - to be assigned
+     - none yet (dv/model/test_tsch_model.py:
+       test_filter_and_ack_need checks the model alone)
    * - TR17
      - low
      - ASN_OFFSET 1 or 2 is accepted and replaces the DSN (byte 2) on air,
@@ -779,7 +1201,8 @@ departures from the architecture.
        buffer gives NO_ACK on every attempt.
      - A QUEUE with ASN_OFFSET 1 or 2 is refused with DESC_REFUSED, because
        bytes 0 to 2 hold the frame control and the DSN.
-     - to be assigned
+     - test_tsch_txq[test_queue_commands]; txq checker
+       a_queue_asn_offset
    * - TR18
      - low
      - In the header CTY_TSCH_TS_CCA_OFFSET is the address of TS_CCA
@@ -789,7 +1212,8 @@ departures from the architecture.
      - Template addresses end in _REG in the header (CTY_TSCH_TS_CCA_OFFSET_REG
        and CTY_TSCH_TS_CCA_REG), and the interface specification states the
        naming.
-     - to be assigned
+     - dv/model/test_tsch_model.py:
+       test_header_agrees_with_the_specification
    * - TR19
      - low
      - Departure: SYNC_HOLD_MAX counts slots, where the architecture counts
@@ -798,7 +1222,8 @@ departures from the architecture.
        architecture's rule does not.
      - Departure kept: it keeps every requirement, and it also bounds the
        wait of a TSU frame when the schedule has no SYNC TX cell.
-     - to be assigned
+     - test_tsch_sched[test_tsu_frames_refused] (no SYNC TX link,
+       refused after SYNC_HOLD_MAX slots), test_tsch_txq[test_tsu_frames]
    * - TR20
      - low
      - Departure: a third link with one offset in a slotframe is a
@@ -808,7 +1233,8 @@ departures from the architecture.
      - Departure kept: it keeps every requirement, because two links per
        slotframe and timeslot still allow three or four cells in one slot
        over both slotframes.
-     - to be assigned
+     - test_tsch_sched[test_start_index_and_range_errors] (third link on
+       one offset), test_tsch_sched_unit[test_range_errors]
    * - TR21
      - low
      - Departure: after RUN is cleared the slot in progress runs to its
@@ -818,4 +1244,5 @@ departures from the architecture.
      - Departure kept: it keeps every requirement, because a frame planned
        before the stop finishes its slot as planned and no later slot
        starts.
-     - to be assigned
+     - test_tsch_sched[test_run_cleared_each_phase] (RUN cleared
+       before the prefetch and before the TX valid instant)
