@@ -1115,3 +1115,710 @@ the clock tree, and 571 hold delay cells (``sg13g2_dlygate4sd3_1``), and it
 was run with ``NETLIST`` set to it. The routed netlist
 ``6_final.v`` has not been tested, because no ``make pnr`` run has
 finished on this RTL.
+
+Clarity-TSCH
+------------
+
+Most tests of the TSCH scheduler run on a harness of its own, without the
+TSU. ``dv/tb/cty_tsch_tb_top.sv`` holds two cty_tsch instances with every
+checker of ``rtl/chk/cty_tsch_chk.f`` bound, and models the TSU's time port
+in SystemVerilog. Network time is the simulation time in whole ticks of
+12.5 ns plus an offset for each node, sampled at the node's own clock edge,
+so every node sees the same time as TSU-synced nodes do. A change of the
+offset is a step, with its strobe in the cycle of the first stepped value,
+and the test drives the sync flag and the sync-frame strobe. Each node runs
+on its own cocotb clock, up to 200 ppm off. The Python environment
+(``dv/tb/tsch_env.py`` and ``dv/tb/tsch_radio.py``) gives every node an APB
+host, a radio that keeps the TX contract of the interface specification and
+counts its lead on the node's clock, an RX driver, the TSU's TX port, and
+an air model with channels, loss, corruption and CCA busy. Expected values
+come from ``dv/model/tsch``, which is written from the interface
+specification. At its end every top-level test fails on any contract error
+that the radio model saw (rx_on and valid high together, the channel or
+tx_cca changing under valid, valid falling inside a frame or staying high
+after its end) and on any output high in reset.
+
+Most tests use the template of the integration guide at US_TICKS 1 and
+BYTE_TICKS 8, which gives slots of 10,000 ticks, and start their schedules
+directly on the shared network time. On that harness only the scan join
+starts from an unlocked node.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - top
+     - what it drives
+   * - ``dv/test_tsch.py``, ``dv/test_tsch_queue.py``,
+       ``dv/test_tsch_sched.py``
+     - ``dv/tb/cty_tsch_tb_top.sv``, two nodes
+     - as above
+   * - ``dv/unit/tsch_rx/test_tsch_rx.py``
+     - ``cty_tsch_rx_tb`` around cty_tsch_rx
+     - RX bytes, a neighbor table that answers the duplicate test, buffer
+       releases and a RAM that grants every request. Every cycle of events
+       and RAM writes is compared with a model of the unit's cycle rules.
+   * - ``dv/unit/tsch_sched/test_tsch_sched_unit.py``
+     - ``cty_tsch_sched_tb`` around cty_tsch_sched and cty_tsch_slot
+     - network time that advances by 0 to 2 ticks a cycle, a RAM whose
+       grant stalls at random, queue offers and schedule commands. Every
+       prefetch cell, countdown, slot start and error is compared with a
+       model of the walker and the cell rules.
+   * - ``dv/unit/tsch_txq/test_tsch_txq.py``
+     - ``cty_tsch_txq_tb`` around cty_tsch_txq
+     - host commands, prefetch cells, outcomes, TSU offers and the duplicate
+       interface. The whole state is compared with a model in every cycle.
+   * - ``dv/model/test_tsch_model.py``
+     - none
+     - self-checks of the reference model
+   * - ``dv/test_net_tsch.py``
+     - ``dv/tb/cty_net_tb_top.sv``, one cty_tsu and one cty_tsch per node
+     - hosts that found or join the network as the integration guide
+       describes, with the air model between the nodes
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_tsch[test_reset_first_cycle]
+     - outputs low in reset, then a register read, a register write and a
+       RAM window write in the first cycle after reset, and a TSU frame
+       held across reset refused in that cycle
+   * - test_tsch_random_init[2], test_tsch_random_init[3],
+       test_tsch_random_init[4], test_tsch_random_init[5]
+     - test_tsch[test_reset_first_cycle] from four other random initial
+       states
+   * - test_tsch[test_register_resets_and_access]
+     - every reset value, PSLVERR on unlisted addresses, read-back of every
+       plain register with its field widths, read-only registers, a
+       neighbor write, and a refused QUEUE raising DESC_REFUSED
+   * - test_tsch[test_ram_window]
+     - all 512 words written and read in random order, unaligned addresses,
+       and the write and read waits of the RAM window
+   * - test_tsch[test_run_refused_without_sync]
+     - RUN with the sync flag low gives RUN_REFUSED, CTRL.RUN back at 0,
+       and nothing at START_TIME
+   * - test_tsch[test_start_late_boundary]
+     - START_TIME at START_LEAD − 1 ahead gives START_LATE, at START_LEAD
+       the start is pending and STARTED follows
+   * - test_tsch[test_schedule_slot_starts]
+     - rx_on rising and falling in the model's cycles of seven RX cells, on
+       the model's channels, and the ASN registers
+   * - test_tsch[test_rx_cell_delivers]
+     - a frame in an RX cell delivered with its bytes and metadata (ASN,
+       channel, slotframe, SFD time)
+   * - test_tsch[test_tx_cell_sends]
+     - a broadcast from a TX cell with its SFD within 1 us of slot start +
+       TS_TX_OFFSET at ±200 ppm, its bytes, DONE and its delivery
+   * - test_tsch_queue[test_unicast_ack_timing]
+     - frames with AR both ways at +200 and −200 ppm: TX and ACK SFD within
+       1 us, the Enhanced ACK bytes, TIME_CORRECTION, and the delivery
+       metadata
+   * - test_tsch_queue[test_unicast_long_lead]
+     - the same with a radio lead of 38,400 ticks and US_TICKS 40
+   * - test_tsch_queue[test_no_ar_and_broadcast]
+     - a unicast frame without AR on a dedicated cell and a broadcast on a
+       shared cell end SENT with no ACK window and no ACK
+   * - test_tsch_queue[test_ack_lost_retries]
+     - every ACK lost on a dedicated cell: MAX_RETRIES + 1 attempts, NO_ACK,
+       backoff unchanged, one delivery
+   * - test_tsch_queue[test_nack_rx_overflow]
+     - a receiver with all seven buffers full NACKs and raises RX_OVERFLOW,
+       then delivers the retry once the host releases a buffer
+   * - test_tsch_queue[test_cca_busy_shared]
+     - CCA busy at every attempt on a shared cell: BE, window and status
+       against the model in every slot, then CCA_FAIL
+   * - test_tsch_queue[test_csma_two_neighbors]
+     - TSCH CSMA-CA with four frames to two neighbors on one shared cell,
+       every attempt, BE and window against the model
+   * - test_tsch_queue[test_duplicate_rules]
+     - a TSU sync frame and a broadcast carrying the next data frame's DSN
+       leave the record alone, a repeat is a duplicate until the entry is
+       rewritten, DSN 254, 255, 0 and 0 again
+   * - test_tsch_queue[test_duplicate_ack_lost_full]
+     - the ACK of a frame that took the last buffer is lost, and the retry
+       is acknowledged from the record without NACK or RX_OVERFLOW
+   * - test_tsch_queue[test_secured_frame_acked]
+     - a secured frame with AR gets the unsecured Enhanced ACK and is
+       delivered
+   * - test_tsch_queue[test_not_sent_paths]
+     - a frame locked by the prefetch, then a stop, a step or a sync loss:
+       NOT_SENT, both descriptors QUEUED, the right interrupt, and both
+       frames sent in queue order after the restart
+   * - test_tsch_queue[test_slot_cut_not_sent]
+     - a frame held on air past its slot end gets NO_ACK with SLOT_CUT, the
+       plan of the overrun slot gets NOT_SENT, the retry is a duplicate
+   * - test_tsch_queue[test_prefetch_host_commands]
+     - QUEUE and FREE reaching the queue in P − 1 and P, and a FREE of
+       another descriptor in P
+   * - test_tsch_queue[test_prefetch_neighbor_write]
+     - a neighbor write in P − 1 and in P on a shared cell, against the
+       model's BE, window and attempts
+   * - test_tsch_queue[test_prefetch_tsu_offer]
+     - a TSU offer in P − 1 is granted for the next slot, one in P for the
+       slot after
+   * - test_tsch_queue[test_tsu_frames_repeated]
+     - five TSU frames in a row, each granted in the next SYNC TX cell with
+       its bytes intact
+   * - test_tsch_queue[test_rx_back_to_back_host_wait]
+     - seven 127-byte frames at one byte per cycle while the host reads the
+       RAM window back to back: no wrong word, every wait 1 to 4 cycles,
+       every frame delivered
+   * - test_tsch_queue[test_tx_backpressure]
+     - maximum frames sent with tx_ready low in random bursts, each sent
+       and acknowledged in its slot
+   * - test_tsch_queue[test_fcs_failure]
+     - a corrupted frame is dropped with RX_DROP and no ACK, and its retry
+       is delivered
+   * - test_tsch_queue[test_random_lossy_traffic]
+     - 24 random frames over a dedicated and a shared cell with loss both
+       ways: every slot, status word, backoff and delivery against the model
+   * - test_tsch_queue_random[2], test_tsch_queue_random[3]
+     - test_tsch_queue[test_random_lossy_traffic] with two other seeds
+   * - test_tsch_sched[test_cells_hop_len_1],
+       test_tsch_sched[test_cells_hop_len_3],
+       test_tsch_sched[test_cells_hop_len_16]
+     - two slotframes of random links and random frames at L = 1, 3 and
+       16: every rx_on window, TX attempt and channel against the model
+   * - test_tsch_sched[test_start_index_and_range_errors]
+     - a start in the middle of a list, start indices too low, too high and
+       above the count, and every range error of a link, each with
+       SCHED_ERROR in the model's slot and the other slotframe running on
+   * - test_tsch_sched[test_changes_while_running]
+     - an enable, a resize and an L change while running, against a node
+       started with the new values
+   * - test_tsch_sched[test_bank_swap_and_active_write]
+     - a swap at the next counter 0, and a write of the active bank used
+       from the next walk
+   * - test_tsch_sched[test_steps_and_late_slots]
+     - a step while pending and while running, START_LEAD − 1 and
+       START_LEAD, and slots whose successor has begun
+   * - test_tsch_sched[test_run_cleared_each_phase]
+     - RUN cleared before the prefetch, between it and the slot start,
+       during TX and in the ACK window: the slot completes, the next plan
+       gets NOT_SENT
+   * - test_tsch_sched[test_sync_low_while_running]
+     - with the sender's flag low nothing is sent and RX still listens, and
+       with the receiver's flag low the frame is delivered once without an
+       ACK and its retry is acknowledged from the record
+   * - test_tsch_sched[test_scan_and_join]
+     - scan delivery without ACK, RUN refused before lock, and a join from a
+       beacon received after the lock, checked by a frame in the joined cell
+   * - test_tsch_sched[test_tsu_frames_refused]
+     - TSU frames refused at once while stopped and while scanning, and
+       after SYNC_HOLD_MAX slots with no SYNC TX link
+   * - test_tsch_sched[test_tsu_frames_granted]
+     - TSU frames granted in SYNC TX cells after their windows, ahead of a
+       waiting host broadcast
+   * - test_tsch_sched[test_tsu_flood_after_restart]
+     - a TSU frame granted, one refused after a stop, and one granted after
+       the restart
+   * - test_tsch_sched[test_reset_mid_traffic]
+     - reset during the node's own frame, its ACK and a TSU frame, a read
+       in the first cycle after each, and traffic resuming
+   * - test_tsch_sched_reset_random_init[21],
+       test_tsch_sched_reset_random_init[22],
+       test_tsch_sched_reset_random_init[23]
+     - test_tsch_sched[test_reset_mid_traffic] from three other random
+       initial states
+   * - test_tsch_sched[test_default_template_tx_instant]
+     - three slots at the default template with US_TICKS 8: TX SFD within
+       1 us at ±180 ppm, and the hopping channels
+
+Tests with the TSU
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_net_tsch[test_cold_start_chain]
+     - a four-node chain whose founder floods through SYNC cells while every
+       other node scans, locks and joins once: roles, hops, one STARTED
+       each, beacons in the receiver's own slot, TSU frames from every node
+   * - test_net_tsch[test_sync_accuracy]
+     - a five-node chain joined by scan: single-hop mean error under 15 ns
+       and hop-four error under 60 ns with syncs in SYNC cells
+   * - test_net_tsch[test_unicast_forwarding]
+     - frames forwarded hop by hop over dedicated cells with loss and
+       corruption, every hop against the queue model, and every time
+       correction within 1 us
+   * - test_net_tsch[test_shared_cell_contention]
+     - two hidden leaves sending to the root in one shared cell with random
+       CCA busy
+
+Unit tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_tsch_rx[header_variants]
+     - every addressing mode, PAN ID compression and frame version
+   * - test_tsch_rx[address_filter]
+     - own, broadcast and foreign PAN IDs and addresses, beacons, ACKs,
+       reserved types, modes and versions, FCS failures and short frames
+   * - test_tsch_rx[promiscuous_and_scan]
+     - PROMISCUOUS keeps every good frame, scan mode delivers with no ACK
+   * - test_tsch_rx[enhanced_ack]
+     - DSN, NACK and time correction of received Enhanced ACKs, other IEs
+       before the Time Correction IE, and secured ACKs
+   * - test_tsch_rx[duplicate_record]
+     - record written on delivery, repeats ACKed and not delivered, short
+       and extended keys, rewrite, DSN 255 to 0, sync frames
+   * - test_tsch_rx[neighbor_write_in_decision]
+     - a write of the sender's entry in each cycle from two before to three
+       after the decision
+   * - test_tsch_rx[buffers_full]
+     - seven buffers filled in order, the eighth frame NACKed, and
+       releases before and during a frame
+   * - test_tsch_rx[truncation_and_spacing]
+     - frames cut by an SFD, short PHRs, and PHRs closer than the busy
+       writer allows
+   * - test_tsch_rx[sync_frame_report]
+     - a frame that the TSU reports as its sync frame is not delivered and
+       raises nothing
+   * - test_tsch_rx[random_traffic]
+     - 150 random frames with random pacing, truncation and releases
+   * - test_tsch_rx[reset_mid_frame]
+     - reset in a frame and a buffer write, then a frame in the first
+       cycles after it
+   * - test_tsch_sched_unit[test_walk_basic]
+     - two slotframes with shared offsets, random offers, RAM stalls and
+       time advance, and the setup within its limit
+   * - test_tsch_sched_unit[test_walk_timing]
+     - the first walk read 192 cycles after the slot start, reads at least
+       four cycles apart
+   * - test_tsch_sched_unit[test_prefetch_cycle]
+     - the prefetch in c + 1, withdrawn by a stop in c and a step in P, kept
+       by a stop in P
+   * - test_tsch_sched_unit[test_start_index_middle]
+     - a start at counter 50 of 101 with links at 0, 10, 40 and 70
+   * - test_tsch_sched_unit[test_start_index_wrong]
+     - a wrong index stops its own slotframe only
+   * - test_tsch_sched_unit[test_start_index_ends]
+     - index 0, the count up to 32, an index above the count, an empty bank
+   * - test_tsch_sched_unit[test_range_errors]
+     - an offset at SIZE, a channel offset at L, neighbor 9, an unsorted
+       list and a third link on one offset
+   * - test_tsch_sched_unit[test_priority]
+     - TX with a frame over RX, slotframe 0 over 1, the TSU frame on SYNC
+       TX links
+   * - test_tsch_sched_unit[test_countdown_candidates]
+     - every shared TX candidate asks for its countdown, whichever cell is
+       chosen
+   * - test_tsch_sched_unit[test_bank_swap]
+     - a swap at the walk for counter 0, with the new bank's count
+   * - test_tsch_sched_unit[test_change_running]
+     - an enable, a resize, an L change in a slot start cycle, and a
+       disable, each at slot A + 2
+   * - test_tsch_sched_unit[test_random_schedules]
+     - random lists, sizes and starts
+   * - test_tsch_sched_unit[test_start_and_stop]
+     - START_LEAD − 1 and START_LEAD, a step while pending, a refusal with
+       the sync flag low, SYNC_LOST, and a stop at the slot end
+   * - test_tsch_sched_unit[test_instants]
+     - the value and fire cycle of 40 random instants of the sequencer's
+       instant service
+   * - test_tsch_txq[test_reset_state]
+     - reset values, a TSU offer and a QUEUE in the first cycle after reset
+   * - test_tsch_txq[test_queue_commands]
+     - QUEUE field checks (ASN_OFFSET 1 and 2 refused), FREE in every
+       state, the read-back fields
+   * - test_tsch_txq[test_queue_order]
+     - frames to one neighbor in QUEUE order, a LOCKED head hiding its
+       queue when the next prefetch comes before the outcome
+   * - test_tsch_txq[test_oldest_eligible_head]
+     - a link to any neighbor takes the oldest eligible head, a shared link
+       only heads with window 0
+   * - test_tsch_txq[test_retries_and_results]
+     - retry counts, NO_ACK and CCA_FAIL after MAX_RETRIES, saturation at
+       15, the correction of ACK_OK
+   * - test_tsch_txq[test_shared_backoff]
+     - BE and window after failures on shared cells with the LFSR draws,
+       dedicated cells, exponents above 7 and MAX_BE below BE
+   * - test_tsch_txq[test_countdown]
+     - shared TX cells count down the windows of the queues they serve, a
+       queue whose only frame is LOCKED does not count
+   * - test_tsch_txq[test_countdown_candidates]
+     - the countdown follows every shared TX candidate, not the chosen cell
+   * - test_tsch_txq[test_requests_that_meet]
+     - the same-cycle rows of "Requests that meet" in the interface
+       specification that reach the queue
+   * - test_tsch_txq[test_duplicate_test]
+     - known sender by key, the lowest index, DSN equality, the wrap from
+       255 to 0, and a write clearing the record
+   * - test_tsch_txq[test_tsu_frames]
+     - TSU offer, window, grant, hold count and every refusal
+   * - test_tsch_txq[test_lfsr_seed]
+     - LFSR_SEED loads the LFSR, 0 loads 0xACE1, a seed write meets an
+       outcome draw and a TSU offer
+   * - test_tsch_txq[test_tsu_window_candidates]
+     - the TSU window counts slots with a SYNC TX candidate, a grant needs a
+       SYNC TX cell
+   * - test_tsch_txq[test_random_traffic]
+     - 30,000 cycles of random traffic, which must reach locks, refusals,
+       countdowns, draws, retry limits, grants and each kind of TSU refusal
+   * - test_tsch_txq[test_reset_mid_traffic]
+     - random traffic with a reset every 1,500 cycles and an access right
+       after each
+
+Model self-checks
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - test_header_agrees_with_the_specification
+     - offsets, reset values, interrupt bits and START_LEAD of
+       ``include/cty_tsch_regs.h`` against the model's register map
+   * - test_register_space
+     - listed and unlisted addresses, the CSMA reset value
+   * - test_lfsr_first_draw, test_lfsr_period
+     - the first draw gives 0xE270, the period is 65,535
+   * - test_pan_presence_version2_table
+     - the PAN ID table of frame version 2
+   * - test_header_round_trip
+     - a built header parses back to its fields
+   * - test_filter_and_ack_need
+     - filter and ACK need for unicast, broadcast, foreign, extended and
+       unnamed destinations, ACK frames, short frames and FCS failures
+   * - test_enhanced_ack_layout
+     - the Enhanced ACK bytes with short and extended destinations
+   * - test_time_correction_rounding
+     - rounding toward zero, saturation and the wrap of 48-bit time
+   * - test_host_frame_asn_insertion
+     - ASN bytes and FCS of a host frame with ASN_OFFSET
+   * - test_instants_and_reached
+     - slot starts across the 48-bit wrap, the reached test, and the host
+       constraints of the default and short templates
+   * - test_start_in_the_middle_of_a_list
+     - the walker of a start at counter 50 of 101, and a wrong index
+   * - test_walker_errors
+     - each walk error of a link and a SIZE of 0
+   * - test_schedule_channels_and_priority
+     - candidates, channels and cell choice of two slotframes
+   * - test_retries_and_backoff
+     - retries and backoff on shared and dedicated cells
+   * - test_queue_order_and_commands
+     - queue order, command checks and outcomes
+   * - test_tsu_frame_window_and_hold, test_tsu_frame_wins_a_sync_cell
+     - TSU window, hold count and refusal, and a TSU frame ahead of a host
+       frame in a SYNC cell
+   * - test_rx_buffers_and_duplicates
+     - buffers, the duplicate test ahead of the buffer test, and a rewrite
+   * - test_beacons_never_touch_the_record
+     - a beacon is delivered without touching the record
+   * - test_random_filter_against_parser
+     - 300 random headers, every frame that needs an ACK is kept and has
+       AR and a source
+
+Assertions
+~~~~~~~~~~
+
+The checkers of ``rtl/chk/cty_tsch_chk.f`` are bound in the TSCH harness
+and the network harness, and each unit bench binds its own. Every property
+is disabled in reset except those that check the outputs in reset.
+
+cty_tsch_mem:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - a_grant_reset
+     - no grant in reset
+   * - a_grant_one
+     - at most one grant in a cycle
+   * - a_grant_rx, a_grant_tx, a_grant_sched, a_grant_regs
+     - each requester granted exactly when it requests and no requester
+       ahead of it in the order RX, TX, scheduler, host does
+   * - a_ram_granted
+     - the RAM is accessed exactly for a grant
+   * - a_tx_held, a_sched_held, a_regs_held
+     - a waiting request held unchanged until it is granted
+   * - a_rx_spacing, a_tx_spacing, a_sched_spacing
+     - no request in the three cycles after a grant
+   * - a_regs_wait
+     - a host request granted within four cycles
+   * - a_read_data
+     - a read returns the last word written to its address
+
+cty_tsch_regs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - a_access_after_setup, a_setup_then_access, a_access_held,
+       a_access_stable
+     - the host follows APB3 (these check the testbench)
+   * - a_pready_reset, a_request_reset, a_irq_reset
+     - pready, the RAM request and the interrupt low in reset
+   * - a_register_ready
+     - a register access answered without wait states
+   * - a_ram_wait
+     - pready low for at most four cycles of a RAM window access
+   * - a_request_access, a_request_bus, a_request_once
+     - a RAM request only for the access on the bus, with its address and
+       data, and once
+   * - a_ram_write_done, a_ram_read_done
+     - a RAM write ends with its grant, a read with the RAM's data
+   * - a_pslverr_access, a_pslverr_ram
+     - PSLVERR only at the end of an access and never for the RAM window
+   * - a_prdata_idle, a_error_reads_zero
+     - PRDATA zero outside a read and on an error
+   * - a_command_write, a_command_one_cycle
+     - a command only in the cycle after a register write, for one cycle
+   * - a_run_stop, a_run_stopped, a_stop_running
+     - never start and stop together, start only while stopped, stop only
+       while running or pending
+   * - a_queue_free
+     - never QUEUE and FREE together
+   * - a_irq_status
+     - the interrupt equals the OR of status and enable
+   * - a_event_sets_status
+     - every event sets its status bit
+   * - a_status_clear, a_status_hold
+     - a W1C clears only the written bits without an event, and bits are
+       held otherwise
+
+cty_tsch_rx:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - a_reset_quiet, a_reset_free
+     - no request, event or strobe in reset, and every buffer free
+   * - a_sfd_spacing
+     - no SFD in two consecutive cycles, as the radio contract gives
+   * - a_ram_write, a_ram_area
+     - writes only, granted in their cycle, within the RX buffers and
+       metadata
+   * - a_ram_gap_1, a_ram_gap_2, a_ram_gap_3
+     - three idle cycles after every request
+   * - a_end_after_sfd, a_sfd_after_end
+     - every frame end follows an SFD, and no SFD opens a second frame
+   * - a_ack_needed_end, a_ack_frame_end, a_nack_needed, a_good_end
+     - the ACK fields only at the end of a good frame, NACK only when an
+       ACK is needed
+   * - a_corr_empty
+     - the correction field of the RX event always zero
+   * - a_query_pair
+     - at most two duplicate queries per frame
+   * - a_record_query, a_record_not_duplicate
+     - a record only for a known sender that is not a duplicate, never for
+       a TSU sync frame
+   * - a_ready_fills, a_fill_ready
+     - RX_READY exactly when one buffer fills
+   * - a_release_frees
+     - a buffer freed only by its release
+   * - a_drop_overflow
+     - never RX_DROP and RX_OVERFLOW for one frame
+
+cty_tsch_sched:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - a_reset_quiet
+     - no read, modulo request, ready, cell or error in reset
+   * - a_read_hold, a_read_space, a_read_links
+     - a link read held until granted, reads four cycles apart, reads of
+       the link area only
+   * - a_mod_single
+     - one modulo request at a time, only while the schedule is live
+   * - a_cell_prefetch, a_countdown_prefetch, a_sync_candidate_prefetch
+     - a cell, countdowns and the SYNC candidate flag only in a prefetch
+       cycle
+   * - a_sync_candidate_chosen
+     - a chosen SYNC TX cell is a SYNC candidate
+   * - a_countdown_chosen
+     - a chosen shared TX cell counts down the queues it serves
+   * - a_prefetch_ready, a_ready_stop
+     - a prefetch only when ready, and nothing ready or active after a stop
+   * - a_error_running, a_error_stops
+     - SCHED_ERROR only for an active slotframe, which it stops
+   * - a_counter_range, a_pointer_range, a_candidates
+     - the counter below SIZE, the pointer at most 32, at most the allowed
+       candidates
+
+cty_tsch_slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - a_reset_events
+     - no slot start, prefetch, fire or modulo result in reset, neither
+       running nor pending
+   * - a_mode_exclusive, a_events_live, a_events_apart
+     - never running and pending together, events only while live, no slot
+       start with a prefetch or a stop
+   * - a_lost_stops, a_stopped, a_step_stops
+     - TIME_LOST stops the schedule, a stop ends running and pending, a step
+       while live is a time loss with no slot start or prefetch
+   * - a_start_reached, a_start_time, a_start_next
+     - a slot starts in the first cycle that reaches its instant, and the
+       next slot is ASN + 1 at start + slot length
+   * - a_prefetch_reached, a_prefetch_next
+     - the prefetch in the cycle after the first one that reaches its
+       instant
+   * - a_started
+     - STARTED only at the first slot start of a pending start
+   * - a_fire_reached, a_fire_value, a_fire_once
+     - the instant service fires once, when its instant is reached and not
+       in a step cycle, with the value computed from the template
+   * - a_mod_latency, a_mod_value
+     - a modulo result 41 cycles after its request, equal to the remainder
+
+cty_tsch_seq:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - a_reset_quiet
+     - rx_on, outcomes, instant and TX requests low in reset
+   * - a_outcome_planned, a_outcome_bound, a_outcome_host
+     - one outcome per planned host frame, at most two owed, none for a TSU
+       frame
+   * - a_plan_free
+     - a plan arrives only when the previous one has been taken
+   * - a_send_fire
+     - a frame started only in the cycle after a fired instant
+   * - a_abort_not_on_air
+     - a frame withdrawn only before tx_start
+   * - a_cca_stable, a_rx_off_tx
+     - tx_cca stable and rx_on low while the TX port is owned
+   * - a_scan_rx
+     - rx_on high while scanning and the TX port is free
+   * - a_tsu_start_routed, a_tsu_abort_routed
+     - tx_start reaches the TSU only while it owns the port, and every
+       radio abort or refusal of its frame reaches it
+   * - a_ack_fields_held, a_correction_inputs_held
+     - the RX event and the instant held while the ACK and the correction
+       are formed from them
+
+cty_tsch_tx:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - a_tx_reset, a_mem_reset
+     - no valid, TSU ready or RAM request in reset
+   * - a_tx_stable, a_tx_no_gap
+     - a stalled byte held, and valid kept up to the last byte of the
+       block's own frame
+   * - a_tx_abort_drop
+     - valid and TSU ready low after an abort
+   * - a_tx_valid_source, a_tsu_ready_pass
+     - valid only from the block's frame or the passed TSU frame, TSU ready
+       only as the radio's ready while passing
+   * - a_word_present
+     - the next frame word always read in time
+   * - a_mem_read_only, a_mem_hold, a_mem_spacing
+     - reads only, held until granted, four cycles apart
+   * - a_prepare_idle, a_prepare_source, a_send_waiting, a_done_idle
+     - a frame prepared only while idle and from a source, sent only when
+       prepared, done only when idle
+
+cty_tsch_txq:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - a_reset_quiet
+     - no plan, TSU refusal, TX_DONE or DESC_REFUSED in reset
+   * - a_plan_after_prefetch
+     - the plan in the cycle after every prefetch and only then
+   * - a_lock_single, a_lock_prefetch, a_plan_locked
+     - at most one lock, only in a prefetch of a TX cell, and the plan names
+       the locked descriptor
+   * - a_outcome_locked, a_locked_owed
+     - outcomes only for LOCKED descriptors, and every LOCKED descriptor
+       owed exactly one
+   * - a_tsu_grant, a_tsu_offer, a_tsu_waits_running, a_tsu_hold
+     - a TSU grant or offer only from a waiting frame with window 0, a
+       frame waiting only while running, and its hold count below
+       SYNC_HOLD_MAX when it changes
+   * - a_tsu_window_held, a_tsu_window_count, a_tsu_window
+     - the TSU window counts down only in a prefetch with a SYNC TX
+       candidate, and is drawn within 2\ :sup:`SYNC_BE`
+   * - a_lfsr_nonzero, a_lfsr_seed, a_lfsr_steady
+     - the LFSR never 0, loaded by a seed write (0xACE1 for 0), steady
+       without a draw
+   * - a_queue_asn_offset
+     - no accepted QUEUE with ASN_OFFSET 1 or 2
+   * - a_refused_command
+     - DESC_REFUSED only for a QUEUE or FREE command
+   * - a_free_to_queued, a_queued_moves, a_locked_leaves_by_outcome,
+       a_outcome_unlocks, a_done_by_free, a_done_strobe, a_lock_head
+     - every descriptor moves only by the state table, TX_DONE with each
+       move to DONE, and a lock only of a QUEUED head
+   * - a_member, a_member_neighbor, a_member_fields
+     - queue membership, a valid neighbor index, and the index held while
+       queued
+   * - a_order, a_age_order
+     - each queue kept in QUEUE command order, as a strict order
+   * - a_locked_head
+     - only the head locked, never two frames to one neighbor
+   * - a_window_range, a_be_range
+     - window within 2\ :sup:`BE` − 1, BE within MIN_BE and MAX_BE
+   * - a_offer_head, a_window_zero
+     - a queue offers exactly when its head is QUEUED, with its window-zero
+       flag
+   * - a_countdown_asked
+     - a countdown only in a prefetch that asks for it, of a nonzero window
+       of a queue with a QUEUED descriptor
+   * - a_write_resets
+     - a neighbor write sets BE to MIN_BE, window 0 and clears the record
+   * - a_dup_known, a_dup_known_only
+     - the duplicate answer from a valid entry with the key, a duplicate
+       only from a valid record
+
+The TSCH checkers have no cover points yet.
+
+Not covered yet
+~~~~~~~~~~~~~~~
+
+* Line, branch and cover-point coverage. ``scripts/coverage.py`` counts the
+  files of ``rtl/cty_tsu.f`` only, and the TSCH checkers hold no cover
+  statements.
+* Formal proofs, mutants and a gate-level test of cty_tsch.
+* cty_tsch_seq, cty_tsch_tx, cty_tsch_mem and cty_tsch_regs have no bench
+  of their own and are tested at the top level only. No test checks the
+  cycle of the sequencer's outcomes against the rules of "Outcomes".
+* The host's DSN limit (TM1 in the design review), the step in P + 1 and
+  P + 2 with a frame planned (TM6), two frames to one neighbor with the
+  prefetch ahead of a lost ACK (TM3), two NOT_SENT outcomes at one step
+  (TM14) and a start while a frame of the block is still on air (TM15).
+* A TSU frame whose TX valid instant finds the sync flag low, a frame with
+  AR that arrives in an ACK window or after rx_on fell, and a TX frame
+  taken at one byte per cycle during back-to-back RX frames.
+* Rows TR10 and TR12 to TR14 of the design review, SYNC_HOLD_MAX = 0, a
+  write of NBR_ANY, and SHORT_ADDR 0xFFFE in the RTL (TR15, TR16). The
+  model's template check does not yet hold the guide's TS_MAX_TX and
+  TS_MAX_ACK lines.
+* The run time of the TSCH tests in CI (T11).
