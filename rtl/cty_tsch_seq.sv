@@ -148,6 +148,7 @@ module cty_tsch_seq
   logic                            new_slot;
   logic                            stop_event;
   logic                            scan_active;
+  logic                            scan_listen;
   logic                            sfd;
   logic                            frame_end;
   logic                            ack_match;
@@ -723,11 +724,15 @@ module cty_tsch_seq
 
   assign seq_txq_outcome = outcome_q;
   // Scan drives the receiver from the configuration directly
+  // A frame still on air after a stop keeps its channel until it is done.
+  assign scan_listen = scan_active && (owner_q == OWNER_NONE);
+  assign tsch_radio_channel = scan_listen ? regs_seq_cfg.scan_channel : channel_q;
+  assign tsch_radio_rx_on = rx_on_q || scan_listen;
+
+  // Record the slot context of a received frame
   assign seq_rx_context.scan = scan_active;
   assign seq_rx_context.slotframe = current_q.slotframe;
-  assign seq_rx_context.channel = channel_q;
-  assign tsch_radio_channel = scan_active ? regs_seq_cfg.scan_channel : channel_q;
-  assign tsch_radio_rx_on = rx_on_q || (scan_active && (owner_q == OWNER_NONE));
+  assign seq_rx_context.channel = tsch_radio_channel;
   assign tsch_radio_tx_cca = tx_cca_q;
   assign seq_regs_events.slot_cut = slot_cut_q;
 
