@@ -177,6 +177,17 @@ begin
   return best;
 end;
 
+-- A QUEUED frame to n, locked head or not, which is what the countdown needs
+function has_queued(n: nbr_t): boolean;
+begin
+  for d: desc_idx_t do
+    if desc[d].state = QUEUED & desc[d].neighbor = n then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
 function serves(cell: cell_t; n: nbr_t): boolean;
 begin
   return cell = CELL_DEDICATED_BASE + n | cell = CELL_SHARED_BASE + n | cell = CELL_ANY;
@@ -379,12 +390,12 @@ begin
     for m: nbr_t do
       if serves(cell, m) then
         candidate := offered(m);
-        if candidate != NUM_DESC then
-          if cell >= CELL_SHARED_BASE & nbr[m].window != 0 then
-            if !(written = m & NBR_WRITE_WINS) then
-              nbr_d[m].window := nbr[m].window - 1;
-            endif;
-          elsif chosen = NUM_DESC then
+        if cell >= CELL_SHARED_BASE & nbr[m].window != 0 then
+          if has_queued(m) & !(written = m & NBR_WRITE_WINS) then
+            nbr_d[m].window := nbr[m].window - 1;
+          endif;
+        elsif candidate != NUM_DESC then
+          if chosen = NUM_DESC then
             chosen := candidate;
           elsif desc[candidate].rank < desc[chosen].rank then
             chosen := candidate;
