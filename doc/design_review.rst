@@ -928,8 +928,8 @@ the plan was silent.
        its head, so there the window is kept.
      - Every served index that has a QUEUED descriptor and a nonzero window
        at the start of P counts down ("Prefetch"), so this neighbor counts
-       down. model/tsch_prefetch.m keeps its own rule and has not been run
-       with this one.
+       down. model/tsch_prefetch.m now counts down the same way and passes
+       (104,560 states, `make model`).
      - test_tsch_txq[test_countdown]; txq checker a_countdown_asked
 
 
