@@ -169,6 +169,10 @@ reached, an output that the instant controls has its new value from cycle
 c + 2. An instant that is already reached when the block computes it is
 acted on as soon as it is computed. The prefetch cycle P of a slot is
 c + 1, where c is the first cycle in which its prefetch instant is reached.
+A slot start is the exception to the two-cycle rule: if S is the first cycle
+in which a slot's start instant is reached, the channel, the ASN, the slot's
+RX context and the cut of the slot that ends there all take effect from
+S + 1.
 
 A host command (a register write that asks for an action, such as RUN,
 QUEUE, FREE, a neighbor write, an LFSR_SEED write or a schedule change)
@@ -1110,8 +1114,9 @@ in E + 3.
 Slot end
 ~~~~~~~~
 
-Everything of a slot ends by its end, S(N + 1). At that instant rx_on is
-lowered if it is still high, and SLOT_CUT is raised. A frame or ACK whose
+Everything of a slot ends by its end, S(N + 1). In the cycle after the one
+in which that instant is first reached, rx_on is lowered if it is still
+high, and SLOT_CUT is raised. A frame or ACK whose
 valid has not risen is not sent, which raises SLOT_CUT. A frame whose valid
 has risen is let finish, and then the slot that has begun meanwhile idles
 and raises SLOT_CUT, and its plan gets NOT_SENT. A host frame with AR that
@@ -1143,8 +1148,8 @@ reaches the slot clock:
 4. Otherwise the start is pending (STATUS.PENDING). Scan ends, and the
    setup of the schedule runs.
 
-The first prefetch comes at the later of START_TIME − US_TICKS × PREFETCH
-and the end of the setup. The first slot starts when network time reaches
+The first prefetch comes in cycle r + 1, where r is the first cycle in which
+START_TIME − US_TICKS × PREFETCH is reached and the setup has ended. The first slot starts when network time reaches
 START_TIME, with ASN = START_ASN. STATUS.RUNNING rises and PENDING falls
 then, and STARTED is raised.
 
@@ -1157,8 +1162,12 @@ gets NOT_SENT. While running, the slot in progress runs to its end, and no
 later slot starts. The plan already made for the next slot gets NOT_SENT at
 the end of the slot in progress. A stop command that reaches the slot clock
 in the cycle in which a slot starts applies to that slot, which runs to its
-end. STATUS.RUNNING falls when no slot runs and no frame of the block is on
-air.
+end. A stop that reaches the slot clock in or before the first cycle c in
+which a prefetch instant is reached withdraws that prefetch, so P brings no
+lock, no countdown and no change of the TSU frame's window or hold count. A
+stop that reaches it in P lets that prefetch happen, and its plan then gets
+NOT_SENT. STATUS.RUNNING falls when no slot runs and no frame of the block is
+on air.
 
 Time loss
 ~~~~~~~~~
