@@ -16,6 +16,8 @@ NetNode
     tsch: TschHost with the TSCH register and RAM API of TschNode. radio,
     rx: the TSCH radio and the RX driver. rx_latency_64: true RX latency in
     1/64 tick. tx_latency_64(): the TSU TX_LATENCY that matches the radio.
+    Each radio attempt carries network_time, the TSU's network time in
+    the cycle in which valid rose.
     sleep(cycles) waits cheaply. reset(cycles) resets the node's TSU, TSCH
     and radio together. tsu_offers: edges at which the TSU offered a frame.
 NetAir
@@ -195,6 +197,7 @@ class NetNode(Node):
         data_h, cca_h, channel_h = dut.tsch_radio_tx_data[i], dut.tsch_radio_tx_cca[i], dut.tsch_radio_channel[i]
         ready_h, start_h, abort_h = dut.tsch_tsu_tx_ready[i], dut.tsch_tsu_tx_start[i], dut.tsch_tsu_cca_abort[i]
         tsu_valid_h = dut.tsu_tsch_tx_valid[i]
+        nt_h = dut.tsu_tsch_network_time[i]
         radio = self.radio
         while True:
             await RisingEdge(self.clk)
@@ -218,6 +221,10 @@ class NetNode(Node):
             self.tsu_valid = tsu_valid
             radio.sample(edge + 1, valid, data, cca, channel, rx_on)
             attempt = radio.attempt
+
+            # note the network time at the rise of valid, so that tests can place the attempt in its slot
+            if attempt is not None and attempt.rise_edge == edge + 1:
+                attempt.network_time = int(nt_h.value)
             if valid and attempt is not None and attempt.frame is not None \
                     and (int(ready_h.value) or int(start_h.value) or int(abort_h.value)):
                 attempt.frame.owner = "tsu"

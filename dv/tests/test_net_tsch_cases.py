@@ -3,7 +3,6 @@
 import sys
 import time
 from dataclasses import dataclass, field
-from fractions import Fraction
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -15,7 +14,7 @@ from cocotb.triggers import gather  # noqa: E402
 
 from dv.model.frames import Template as SyncTemplate  # noqa: E402
 from dv.model.regmap import IRQ as TSU_IRQ  # noqa: E402
-from dv.model.regmap import ROLE_FOLLOWER, ROLE_ROOT, place, timer_units  # noqa: E402
+from dv.model.regmap import ROLE_FOLLOWER, ROLE_ROOT, place  # noqa: E402
 from dv.model.tsch.frames import (  # noqa: E402
     ACK,
     BEACON,
@@ -24,7 +23,7 @@ from dv.model.tsch.frames import (  # noqa: E402
     build_frame,
     parse_header,
 )
-from dv.model.tsch.queue import ACK_OK, NOT_SENT, OUT_NO_ACK, SENT, TxQueue, Csma  # noqa: E402
+from dv.model.tsch.queue import ACK_OK, OUT_NO_ACK, Csma, TxQueue  # noqa: E402
 from dv.model.tsch.regs import (  # noqa: E402
     DONE,
     IRQ,
@@ -37,7 +36,7 @@ from dv.model.tsch.regs import (  # noqa: E402
     queue_word,
 )
 from dv.model.tsch.schedule import NBR_ANY, NT_MASK, Link, signed48  # noqa: E402
-from dv.tb.env import interpolate_nt, now_fs  # noqa: E402
+from dv.tb.env import interpolate_nt  # noqa: E402
 from dv.tb.net_env import NetEnv  # noqa: E402
 from dv.tb.tsch_env import short_template  # noqa: E402
 
@@ -58,7 +57,8 @@ SLOT_TICKS = 2_400
 SHORT_SLOT = dict(prefetch=100, tx_offset=500, rx_offset=300, rx_wait=400, rx_ack_delay=200, tx_ack_delay=320,
                   ack_wait=300, max_ack=300, max_tx=1100, length=SLOT_TICKS)
 RADIO_END_DELAY = 41
-SYNC_PERIOD = 6 * SLOT_TICKS
+# A sync period of seven slots, so that syncs and beacons do not share out the TX slots by channel
+SYNC_PERIOD = 7 * SLOT_TICKS
 FOUNDER_TIMEOUT = 8_192
 ROOT_TIMEOUT = 160_000
 BACKOFF = (32, 3, 2)
@@ -157,6 +157,10 @@ class Plan:
     neighbors: dict = field(default_factory=dict)
     beacons: bool = True
     lfsr_seed: int = 0
+    hop_limit: int = HOP_LIMIT
+    cca: bool = False
+    tsu_id: int | None = None
+    rejoin: bool = False
 
 
 def chain_plans(count, colors=SF0_SIZE):
@@ -200,16 +204,17 @@ class Host:
         self.eb_due = 0
         self.eb_sent = 0
         self.time_lost = 0
-        self.pending_rejoin = False
+        self.relocks = 0
+        self.join_limit = 4_000_000
 
     # Bring-up
     async def bring_up(self):
         node, tsch, plan = self.node, self.tsch, self.plan
         timeout = FOUNDER_TIMEOUT if plan.founder else ROOT_TIMEOUT
-        await node.configure(node_id=node_id(plan.index), template=sync_template(plan.index),
+        await node.configure(node_id=plan.tsu_id or node_id(plan.index), template=sync_template(plan.index),
                              tx_latency=node.tx_latency_64(), rx_latency=node.rx_latency_64, hop_comp=0,
                              sync_period=SYNC_PERIOD, root_timeout=timeout, backoff=BACKOFF,
-                             hop_limit=HOP_LIMIT, irq_enable=0)
+                             hop_limit=plan.hop_limit, irq_enable=0)
         node.radio.byte_periods = self.tmpl.byte_ticks
         await tsch.setup(self.tmpl, csma=csma_word(min_be=1, max_be=4, max_retries=3, sync_be=SYNC_BE,
                                                    sync_hold_max=SYNC_HOLD_MAX),
@@ -228,6 +233,8 @@ class Host:
         for slot, other in plan.neighbors.items():
             await tsch.write(f"NBR{slot}", nbr_word(short_addr(other)))
         await tsch.write("IRQ_ENABLE", 0xFFF)
+        if plan.cca:
+            await tsch.write("CCA_EN", 1)
 
     async def network_time(self):
         snap = await self.node.snapshot()
@@ -281,7 +288,7 @@ class Host:
         for _ in range(8 * SLOT_TICKS // POLL):
             status = await self.tsch_irq()
             if status >> IRQ["STARTED"] & 1:
-                self.started.append((self.node.current_edge, start_asn))
+                self.started.append((self.node.current_edge, start_asn, start_time))
                 self.eb_due = 0
                 return True
             if status >> IRQ["START_LATE"] & 1:
@@ -312,6 +319,9 @@ class Host:
             status = await self.tsu_irq()
             if status >> TSU_IRQ["SYNC_ACCEPT"] & 1:
                 quiet_since = node.current_edge
+            if status >> TSU_IRQ["PHASE_ALARM"] & 1:
+                await node.relock()
+                self.relocks += 1
             if status >> TSU_IRQ["LOCK"] & 1:
                 locked = True
             elif node.current_edge - quiet_since > 2 * len(HOP_LIST) * SYNC_PERIOD:
@@ -374,6 +384,8 @@ class Host:
             await self.service()
 
     async def service(self):
+        if self.plan.rejoin:
+            await self.answer_alarm()
         status = await self.tsch_irq()
         if status >> IRQ["RX_READY"] & 1:
             await self.collect()
@@ -382,9 +394,23 @@ class Host:
         if status >> IRQ["TIME_LOST"] & 1:
             self.time_lost += 1
             self.log.info("node %d: TIME_LOST", self.node.index)
+            if self.plan.rejoin:
+                self.descriptor_frames.pop(EB_DESCRIPTOR, None)
+                await self.tsch.write_raw(0x104 + 8 * EB_DESCRIPTOR, 1 << 31)
+                await self.join(self.join_limit)
+                return
         if status & (1 << IRQ["SCHED_ERROR"] | 1 << IRQ["RUN_REFUSED"] | 1 << IRQ["DESC_REFUSED"]):
             self.errors.append((self.node.current_edge, status))
         await self.queue_frames()
+
+    async def answer_alarm(self):
+        """Answer the TSU's PHASE_ALARM with a relock, as the TSU's guide asks."""
+        bit = 1 << TSU_IRQ["PHASE_ALARM"]
+        if await self.node.read("IRQ_STATUS") & bit:
+            await self.node.relock()
+            await self.node.write("IRQ_STATUS", bit)
+            self.relocks += 1
+            self.log.info("node %d: PHASE_ALARM answered with a relock", self.node.index)
 
     async def collect(self):
         tsch = self.tsch
@@ -788,3 +814,264 @@ async def test_unicast_forwarding(dut):
         assert not host.errors, f"node {host.node.index}: {host.errors}"
     check_radio(env)
     dut._log.info("%.0f cycles/s", speed(env))
+
+
+# Shared cell
+SHARED_SLOT = 1
+
+
+def contention_plans():
+    """Root 0 with a beacon and sync cell, leaves 1 and 2 that share one TX cell to it in timeslot 1."""
+    root = Plan(0, founder=True, sf0=[Link(0, tx=True, sync=True, neighbor=NBR_ANY)],
+                sf1=[Link(SHARED_SLOT, rx=True)], sf1_size=SF0_SIZE, neighbors={1: 1, 2: 2},
+                lfsr_seed=0x2461)
+    leaves = [Plan(i, parent=0, sf0=[Link(0, rx=True)],
+                   sf1=[Link(SHARED_SLOT, tx=True, shared=True, neighbor=0)], sf1_size=SF0_SIZE,
+                   neighbors={0: 0}, beacons=False, lfsr_seed=seed, hop_limit=1, cca=True)
+              for i, seed in ((1, 0x5A5A), (2, 0x0F0F))]
+    return [root] + leaves
+
+
+def attempt_asn(host, attempt, tmpl):
+    """ASN of the slot in which a radio attempt's valid rose."""
+    _, start_asn, start_time = host.started[0]
+    return start_asn + signed48(attempt.network_time - start_time) // tmpl.slot_ticks
+
+
+def replay_shared(env, host, receiver, tmpl, log):
+    """Replay a leaf's attempts in the shared cell through the TSCH model, window by window."""
+    csma = Csma(1, 4, 3, SYNC_BE, SYNC_HOLD_MAX)
+    model = TxQueue(csma=csma)
+    model.lfsr.state = host.plan.lfsr_seed
+    node = host.node
+    attempts = [a for a in node.radio.attempts if getattr(a, "network_time", None) is not None
+                and a.rise_edge > host.started[0][0] - 4 * tmpl.slot_ticks]
+    results = sorted(((r["edge"], d, r) for d, rs in host.tx_results.items() for r in rs
+                      if r["frame"][0] == "data"), key=lambda item: item[0])
+    bodies = [r["frame"][1] for _, _, r in results]
+    expected_next, outcomes, checked_gaps = None, [], 0
+    current = 0
+    model.queue(0, len(bodies[0]), 0)
+    for attempt in attempts:
+        assert current < len(bodies), f"node {node.index}: attempt after the last frame's result"
+        asn = attempt_asn(host, attempt, tmpl)
+        assert asn % SF0_SIZE == SHARED_SLOT, f"node {node.index}: attempt in slot {asn:#x}, not a shared cell"
+        dsn = bodies[current][2]
+        if not attempt.busy:
+            assert air_psdu(attempt.frame)[2] == dsn, \
+                f"node {node.index}: DSN {air_psdu(attempt.frame)[2]:#x} on air, queue order gives {dsn:#x}"
+        if expected_next is not None:
+            assert asn == expected_next, (f"node {node.index}: attempt in slot {asn:#x}, the model's window "
+                                          f"gives slot {expected_next:#x}")
+            checked_gaps += 1
+        model.lock(0)
+        if attempt.busy:
+            kind = "CCA_BUSY"
+        elif intact(receiver.node, attempt.frame):
+            acks = ack_frames(env, receiver.node.index, dsn, attempt.frame.sfd_fs,
+                              attempt.frame.sfd_fs + tmpl.slot_ticks * 12_500_000)
+            kind = ACK_OK if acks and intact(node, acks[0]) and not ack_fields(air_psdu(acks[0]))[1] \
+                else OUT_NO_ACK
+        else:
+            kind = OUT_NO_ACK
+        model.outcome(0, kind, shared=True)
+        entry = model.neighbors[0]
+        outcomes.append((asn, kind, entry.be, entry.window))
+        expected_next = asn + SF0_SIZE * (entry.window + 1) if kind != ACK_OK else None
+        if model.descriptors[0].state == DONE:
+            seen = results[current][2]
+            expected = (model.descriptors[0].result, model.descriptors[0].retries)
+            assert (seen["result"], seen["retries"]) == expected, (
+                f"node {node.index} DSN {bodies[current][2]:#x}: result and retries "
+                f"{(seen['result'], seen['retries'])}, model {expected}")
+            current += 1
+            if current < len(bodies):
+                model.free(0)
+                model.queue(0, len(bodies[current]), 0)
+    log.info("node %d: %d shared-cell attempts, %d backoff gaps checked, outcomes %s", node.index,
+             len(attempts), checked_gaps, [(kind, be, window) for _, kind, be, window in outcomes])
+    return model, checked_gaps
+
+
+@cocotb.test(**TIMEOUT)
+async def test_shared_cell_contention(dut):
+    """Two hidden leaves send to the root in one shared cell under TSCH CSMA-CA with CCA busy drawn at random."""
+    env = await start_network(dut, 3, seed=404, ppm=[10.0, -190.0, 185.0])
+    env.air.connect(0, 1)
+    env.air.connect(0, 2)
+    tmpl = tsch_template()
+    hosts = await cold_start(env, contention_plans(), 0x777, join_limit=2_000_000)
+    for leaf in (1, 2):
+        env.air.cca_busy_rate[leaf] = 0.15
+    total = 10
+    dut._log.info("leaves 1 and 2 each queue %d frames for the shared cell, CCA busy 15 %%", total)
+    for number in range(total):
+        hosts[1].forward.append((1, number))
+        hosts[2].forward.append((2, number))
+
+    # wait for both queues to drain
+    for _ in range(600):
+        busy = [h.node.index for h in hosts[1:] if h.forward or any(
+            kind == "data" for kind, _ in h.descriptor_frames.values())]
+        if not busy:
+            break
+        await env.nodes[0].sleep(6 * SLOT_TICKS)
+        dut._log.info("edge %d: leaves still sending: %s, %d frames at the root (%.0f cycles/s)",
+                      env.nodes[0].current_edge, busy,
+                      len([1 for *_, d in hosts[0].delivered if parse_data(d)]), speed(env))
+    else:
+        raise AssertionError(f"shared-cell traffic did not drain: {busy}")
+    await env.nodes[0].sleep(2 * SLOT_TICKS)
+    for host in hosts:
+        host.paused = True
+    await env.nodes[0].sleep(2 * POLL)
+
+    # model replay per leaf, then the neighbor entry as the block holds it
+    gaps = 0
+    for leaf in (1, 2):
+        model, checked = replay_shared(env, hosts[leaf], hosts[0], tmpl, dut._log)
+        gaps += checked
+        word = await hosts[leaf].tsch.read("NBR0")
+        be, window = word >> 17 & 0xF, word >> 21 & 0x7F
+        assert (be, window) == (model.neighbors[0].be, model.neighbors[0].window), \
+            f"node {leaf}: NBR0 BE {be} WINDOW {window}, model {model.neighbors[0].be} {model.neighbors[0].window}"
+
+    # each frame delivered once, or its sender reported a failure
+    for leaf in (1, 2):
+        numbers = [parse_data(d)[1] for *_, d in hosts[0].delivered if parse_data(d) and parse_data(d)[0] == leaf]
+        assert len(numbers) == len(set(numbers)), f"node {leaf}: duplicates at the root {sorted(numbers)}"
+        failed = {parse_data(r["frame"][1])[1] for rs in hosts[leaf].tx_results.values() for r in rs
+                  if r["frame"][0] == "data" and r["result"] != OK}
+        missing = set(range(total)) - set(numbers)
+        assert missing <= failed, f"node {leaf}: frames {sorted(missing)} missing without a failure result"
+        dut._log.info("node %d: %d of %d delivered, failed results for %s", leaf, len(numbers), total,
+                      sorted(failed))
+    assert gaps >= 4, f"only {gaps} backoff gaps seen"
+    check_corrections(env, tmpl, dut._log)
+    check_radio(env)
+
+
+# Root change and reset
+async def wait_until(env, predicate, limit, step, what):
+    waited = 0
+    while not predicate():
+        assert waited < limit, f"{what} not reached within {limit} cycles"
+        await env.nodes[0].sleep(step)
+        waited += step
+
+
+@cocotb.test(**TIMEOUT)
+async def test_lower_root_appears(dut):
+    """A separate network under a lower-ID root comes into range: relock, TIME_LOST and rejoin of every host."""
+    ppm = [50.0, -110.0, 160.0, -20.0, -170.0]
+    env = await start_network(dut, 5, seed=505, ppm=ppm)
+    for i in range(3):
+        env.air.connect(i, i + 1)
+    plans = chain_plans(5)
+    for plan in plans[:4]:
+        plan.rejoin = True
+    plans[3].neighbors = {0: 2, 1: 4}
+    newcomer = plans.pop()
+    newcomer.founder, newcomer.parent, newcomer.tsu_id = True, None, 0x0008
+    hosts = await cold_start(env, plans, 0x100, join_limit=3_000_000)
+    for host in hosts:
+        host.run()
+
+    # found the second network far away in time and ASN
+    tmpl = tsch_template()
+    other = Host(env, env.nodes[4], newcomer, tmpl)
+    hosts.append(other)
+    await other.bring_up()
+    await env.nodes[4].write("PRESET_LO", 0x0000_0000)
+    await env.nodes[4].write("PRESET_HI", 0x0000_4000)
+    await other.found(0x7_0000)
+    other.run()
+    await env.nodes[0].sleep(6 * SYNC_PERIOD)
+    dut._log.info("second network running under ID %#x; bringing node 4 into range of node 3", 0x0008)
+    env.air.connect(3, 4)
+
+    # every host of the first network relocks, loses its schedule and joins the new one
+    def rejoined():
+        return all(h.time_lost >= 1 and len(h.started) >= 2 for h in hosts[:4])
+
+    await wait_until(env, rejoined, 3_000_000, 20_000, "rejoin of every node")
+    await env.nodes[0].sleep(6 * SYNC_PERIOD)
+    for host in hosts:
+        host.paused = True
+    await env.nodes[0].sleep(2 * POLL)
+    states = await tsu_states(env)
+    for i, state in enumerate(states):
+        dut._log.info("node %d: TSU %s, relocks %d, TIME_LOST %d, starts %s", i, state, hosts[i].relocks,
+                      hosts[i].time_lost, [hex(asn) for _, asn, _ in hosts[i].started])
+    assert states[4]["role"] == ROLE_ROOT and states[4]["root"] == 0x0008
+    for i in range(4):
+        assert (states[i]["role"], states[i]["root"], states[i]["hop"]) == (ROLE_FOLLOWER, 0x0008, 4 - i), \
+            f"node {i}: {states[i]}"
+        assert await hosts[i].tsch.read("STATUS") & 3 == 1, f"node {i}: schedule not running after the rejoin"
+        assert hosts[i].relocks >= 1 and hosts[i].time_lost >= 1, f"node {i}: no relock or TIME_LOST"
+        assert hosts[i].joins[-1]["beacon_asn"] >= 0x7_0000, f"node {i}: rejoined from {hosts[i].joins[-1]}"
+    assert other.time_lost == 0 and len(other.started) == 1
+    check_radio(env)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_reset_in_traffic(dut):
+    """Node 2 of a four-node chain is reset while frames are forwarded through it, then joins again."""
+    ppm = [-80.0, 30.0, 140.0, -190.0]
+    env = await start_network(dut, 4, seed=606, ppm=ppm)
+    for i in range(3):
+        env.air.connect(i, i + 1)
+    tmpl = tsch_template()
+    hosts = await cold_start(env, chain_plans(4), 0x1_0000, join_limit=3_000_000)
+    total = 12
+    for number in range(total):
+        hosts[3].forward.append((3, number))
+        await env.nodes[0].sleep(SLOT_TICKS)
+        if number == total // 2:
+            break
+
+    # reset node 2 with frames queued through it
+    victim = hosts[2]
+    victim.stop()
+    dut._log.info("resetting node 2 at edge %d with %d frames queued", env.nodes[2].current_edge,
+                  len(victim.descriptor_frames))
+    victim.lost_frames = dict(victim.descriptor_frames)
+    await env.nodes[2].reset(cycles=5)
+    fresh = Host(env, env.nodes[2], victim.plan, tmpl)
+    hosts[2] = fresh
+    for number in range(total // 2 + 1, total):
+        hosts[3].forward.append((3, number))
+
+    # the TSU's guide asks for ROOT_TIMEOUT with enable clear after a reset
+    await env.nodes[2].sleep(ROOT_TIMEOUT + 2 * 256)
+    await fresh.bring_up()
+    await fresh.join(3_000_000)
+    fresh.run()
+    await wait_until(env, lambda: not hosts[3].forward and not any(
+        kind == "data" for h in hosts for kind, _ in h.descriptor_frames.values()), 2_000_000, 20_000,
+        "drain after the rejoin")
+    await env.nodes[0].sleep(4 * SLOT_TICKS)
+    for host in hosts:
+        host.paused = True
+    await env.nodes[0].sleep(2 * POLL)
+
+    # the others kept running, node 2 started again once
+    for i, host in enumerate(hosts):
+        assert host.time_lost == 0 and not host.errors, f"node {i}: TIME_LOST {host.time_lost}, {host.errors}"
+        assert len(host.started) == 1, f"node {i}: {len(host.started)} starts since its last reset"
+    states = await tsu_states(env)
+    assert states[2]["hop"] == 2 and states[2]["locked"] and states[2]["in_sync"], f"node 2: {states[2]}"
+
+    # no duplicates at the sink, and every missing frame had a failed hop or was held by node 2
+    numbers = [parse_data(d)[1] for *_, d in hosts[0].delivered if parse_data(d) and parse_data(d)[0] == 3]
+    assert len(numbers) == len(set(numbers)), f"duplicates at node 0: {sorted(numbers)}"
+    failed = {parse_data(r["frame"][1])[1] for h in hosts for rs in h.tx_results.values() for r in rs
+              if r["frame"][0] == "data" and r["result"] != OK}
+    held = {parse_data(body)[1] for kind, body in victim.lost_frames.values() if kind == "data"}
+    held |= {number for _, number in victim.forward}
+    missing = set(range(total)) - set(numbers)
+    dut._log.info("%d of %d frames at node 0, missing %s, failed %s, held by node 2 at its reset %s",
+                  len(numbers), total, sorted(missing), sorted(failed), sorted(held))
+    assert missing <= failed | held, f"frames {sorted(missing - failed - held)} lost without a reason"
+    check_corrections(env, tmpl, dut._log)
+    check_radio(env)
