@@ -63,11 +63,11 @@ narrower groups are enable flops, and the reserved bits of a group are
 masked, so synthesis removes their flops. The configuration outputs are
 wired from these groups.
 
-A read selects its word with a one-hot flag registered from the setup
-phase, and ORs the selected word into ``prdata``. This costs a flop per
-readable word but maps to fewer cells than a multiplexer on the word index.
-The data itself is taken in the access phase, so a read that follows a
-command sees its effect.
+A read decodes the registered word index in its access phase, with the same
+decode as the writes, and ORs the selected word into ``prdata``. A flag
+registered from the setup phase of a read enables the decode, so ``prdata``
+is zero outside reads. The data is taken in the access phase, so a read
+that follows a command sees its effect.
 
 Commands
 ~~~~~~~~
@@ -133,10 +133,11 @@ Interrupts
 
 Each event input sets its IRQ_STATUS bit at the end of the cycle in which it
 is high. A write of ones to IRQ_STATUS clears those bits, except a bit whose
-event is high in the same cycle, which stays set. ``tsch_host_irq`` is
-registered from the next status and enable, so it follows both in the cycle
-after they change. TX_DONE is the OR of the four descriptor strobes and
-SCHED_ERROR the OR of the two slotframe errors.
+event is high in the same cycle, which stays set. ``tsch_host_irq`` is the
+OR of the status and enable flops ANDed bit by bit. Both change at the end
+of the cycle of their event or write, so the line follows in the next
+cycle. TX_DONE is the OR of the four descriptor strobes and SCHED_ERROR the
+OR of the two slotframe errors.
 
 Reading ASN_LO copies ASN[39:32] into an 8-bit snapshot, which ASN_HI
 returns, so the two halves belong together.
@@ -144,10 +145,15 @@ returns, so the two halves belong together.
 Area
 ~~~~
 
-Synthesized alone, the unit takes 3,603 cells with 768 flops and 36 clock
-gates. 687 of its buffers only drive its own output ports, and disappear
-inside cty_tsch. Most of the remaining logic is the read selection of about
-1,100 readable bits.
+Synthesized alone, the unit takes 3,590 cells with 710 flops and 36 clock
+gates, and 4.3 ns of setup slack at the slow corner. Most of its logic is
+the read selection of about 1,120 readable bits, at about one cell per bit.
+The read decode from the word index saves the 62 select flops of a one-hot
+select and shares its decode with the writes. Alone, the flow maps the read
+path, which is then the unit's longest, for speed, so the unit count is
+higher than with one-hot select flops (3,006 cells). Inside cty_tsch the
+longest path lies elsewhere and the read path is mapped for area, and the
+block is 509 cells smaller with the decode than with the select flops.
 
 cty_tsch_seq
 ------------

@@ -322,7 +322,7 @@ module cty_tsch_regs
   logic mapped_q;
   logic ram_q;
   logic read_setup;
-  logic [NUM_WORDS-1:0] read_select_q;
+  logic read_q;
   logic pready_q;
 
   ram_state_e ram_state_q;
@@ -377,9 +377,7 @@ module cty_tsch_regs
   logic irq_status_write;
   logic [NUM_IRQ-1:0] irq_status_d;
   logic [NUM_IRQ-1:0] irq_status_q;
-  logic [NUM_IRQ-1:0] irq_enable_d;
   logic [NUM_IRQ-1:0] irq_enable_q;
-  logic irq_q;
 
   logic [APB_DATA_W-1:0] read_words[NUM_WORDS];
   logic [APB_DATA_W-1:0] read_data;
@@ -680,24 +678,20 @@ module cty_tsch_regs
 
   always_comb begin
     irq_status_d = irq_status_q;
-    irq_enable_d = irq_enable_q;
     if (irq_status_write) irq_status_d = irq_status_q & ~pwdata[NUM_IRQ-1:0];
-    if (config_write[WORD_IRQ_ENABLE]) irq_enable_d = pwdata[NUM_IRQ-1:0];
     irq_status_d = irq_status_d | irq_event;
   end
 
-  // Register the interrupt from the next state
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-      irq_q        <= 1'b0;
-    end else begin
-      irq_status_q <= irq_status_d;
-      irq_q        <= |(irq_status_d & irq_enable_d);
-    end
+    if (!rst_n) irq_status_q <= '0;
+    else irq_status_q <= irq_status_d;
   end
 
-  assign regs_host_irq = irq_q;
+  // Drive the interrupt from the status and enable flops
+  // Both change at the end of the cycle of their event or write, so the line
+  // follows in the next cycle, as it would if it were registered from their
+  // next state.
+  assign regs_host_irq = |(irq_status_q & irq_enable_q);
 
   // Lay out every readable word over the stored configuration
   always_comb begin
@@ -769,18 +763,15 @@ module cty_tsch_regs
   // on the word index. The data itself is taken in the access phase, so a
   // read right after a command sees its effect.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_select_q <= '0;
-    end else begin
-      read_select_q <= '0;
-      if (read_setup) read_select_q[word_index] <= MAPPED[word_index];
-    end
+    if (!rst_n) read_q <= 1'b0;
+    else read_q <= read_setup;
   end
 
   always_comb begin
     read_data = '0;
     for (int unsigned word = 0; word < NUM_WORDS; word++) begin
-      if (MAPPED[word] && read_select_q[word]) read_data = read_data | read_words[word];
+      if (MAPPED[word] && read_q && (word_q == WORD_W'(word)))
+        read_data = read_data | read_words[word];
     end
   end
 
