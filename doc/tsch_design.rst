@@ -492,6 +492,8 @@ such a frame is filtered out.
 The destination is not stored. Each byte of the destination PAN ID and
 address is compared, as it arrives, with the matching byte of PAN_ID,
 SHORT_ADDR or EXT_ADDR and with 0xFF, and four flags keep the results. The
+matching byte is an AND-OR of the configured bytes over the decoded byte
+position. The
 source address goes into eight byte lanes, because it becomes the ACK
 destination and its low 16 bits the duplicate key.
 
@@ -527,6 +529,10 @@ the end of E, and the end pipeline runs in fixed cycles from there.
      - metadata words 0 to 3 of a delivered frame
    * - E + 19
      - the RX_FULL bit set and RX_READY strobe
+
+The SFD time is network time minus RX_LATENCY in the SFD cycle. The low
+12 bits take a ripple subtractor, and its borrow runs through the upper
+36 bits in blocks of six, each passing it on when all its bits are zero.
 
 The SFD strobe trails the radio's SFD by the same two cycles as end_frame
 trails the end, because the next SFD can come in the cycle of the last
@@ -573,9 +579,12 @@ Four byte lanes gather the payload. A full word is written in the cycle
 after its fourth byte, before the next byte can overwrite lane 0. The last
 partial word is written at E + 2, which is at least four cycles after the
 last full word even when the bytes are consecutive. The metadata fields
-are loaded at the PHR into one 104-bit gated register (SFD time, ASN, slot
-context, length and buffer index), and the ACK bits at E + 2. The words are
-formed from it as they are written, so no queue of words is kept.
+are loaded at the PHR into one 105-bit gated register (SFD time, running
+flag, ASN, slot context, length and buffer index), and the ACK bits at
+E + 2. The words are formed from it as they are written, so no queue of
+words is kept. The ASN is kept as it is, and its bits are left out of the
+RAM word when the running flag is clear, so no masking sits in front of the
+register.
 
 The writer is busy from the PHR until E + 18 for a delivered frame, until
 E + 2 for a frame that is not delivered, and until the cutting SFD for a
@@ -586,10 +595,15 @@ byte times can send a PHR within 19 cycles of the last byte before it.
 Area
 ~~~~
 
-Synthesis gives 1,930 cells, of which 397 are flops and 20 clock gates,
-with 4.2 ns of setup slack at the slow corner. The metadata register (106
+Synthesis gives 1,780 cells, of which 398 are flops and 20 clock gates,
+with 4.2 ns of setup slack at the slow corner. The metadata register (107
 flops), the source address (64) and the SFD time (48) are the largest
-groups, followed by the byte lanes (32), the CRC and the frame control.
+groups, followed by the byte lanes (32), the CRC and the frame control. Of
+the logic, the RAM word selection, the SFD subtractor, the destination
+compare and the header walk are the largest parts. Writing metadata words
+at the PHR instead of holding them would save one 32-bit word only, because
+the writer may request the RAM once in four cycles and the first data word
+can follow the PHR by five, so the register stays.
 
 cty_tsch_txq
 ------------

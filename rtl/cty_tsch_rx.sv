@@ -53,6 +53,7 @@ module cty_tsch_rx
   localparam int unsigned ADDR_BYTES = EXT_ADDR_W / BYTE_W;
   localparam int unsigned LANE_W = $clog2(ADDR_BYTES);
   localparam int unsigned TC_HIGH_W = CORR_US_W - BYTE_W;
+  localparam int unsigned SFD_BLOCK_W = 6;
 
   // Frame control codes
   localparam logic [2:0] TYPE_BEACON = 3'd0;
@@ -109,6 +110,31 @@ module cty_tsch_rx
   } field_e;
 
   localparam int unsigned NUM_FIELDS = 9;
+
+  // Subtract the RX latency from network time
+  // The low bits take a ripple subtractor. The borrow out of them runs
+  // through the upper bits in blocks, each of which passes it on when all its
+  // bits are zero, which keeps the chain short without a full lookahead.
+  function automatic nt_t sfd_from(nt_t now, logic [RX_LATENCY_W-1:0] latency);
+    nt_t  result;
+    logic borrow;
+    logic block_borrow;
+    borrow = 1'b0;
+    for (int i = 0; i < RX_LATENCY_W; i++) begin
+      result[i] = now[i] ^ latency[i] ^ borrow;
+      borrow = (!now[i] && (latency[i] || borrow)) || (latency[i] && borrow);
+    end
+    block_borrow = borrow;
+    for (int block = RX_LATENCY_W; block < NT_W; block += SFD_BLOCK_W) begin
+      borrow = block_borrow;
+      for (int i = block; i < block + SFD_BLOCK_W; i++) begin
+        result[i] = now[i] ^ borrow;
+        borrow = borrow && !now[i];
+      end
+      block_borrow = block_borrow && (now[block+:SFD_BLOCK_W] == '0);
+    end
+    return result;
+  endfunction
 
   // The presence functions look at a few frame control bits only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -289,7 +315,7 @@ module cty_tsch_rx
       .clk  (clk),
       .rst_n(rst_n),
       .en   (radio_tsch_sfd),
-      .d    (tsu_tsch_network_time - NT_W'(regs_rx_latency)),
+      .d    (sfd_from(tsu_tsch_network_time, regs_rx_latency)),
       .q    (sfd_time_q)
   );
 
@@ -417,17 +443,22 @@ module cty_tsch_rx
 
   // Pick the own byte to compare with
   always_comb begin
-    case (field_q)
-      FIELD_DST_PAN: reference = regs_addr_cfg.pan_id[BYTE_W*field_index_q[0]+:BYTE_W];
-      FIELD_DST_ADDR: begin
-        if (fc_q.dst_mode == MODE_EXT) begin
-          reference = regs_addr_cfg.ext_addr[BYTE_W*field_index_q[LANE_W-1:0]+:BYTE_W];
-        end else begin
-          reference = regs_addr_cfg.short_addr[BYTE_W*field_index_q[0]+:BYTE_W];
-        end
-      end
-      default: reference = '0;
-    endcase
+    logic [ADDR_BYTES-1:0] lane;
+    logic                  pan;
+    logic                  short_addr;
+    logic                  ext_addr;
+    for (int i = 0; i < ADDR_BYTES; i++) lane[i] = field_index_q[LANE_W-1:0] == LANE_W'(i);
+    pan = field_q == FIELD_DST_PAN;
+    short_addr = (field_q == FIELD_DST_ADDR) && (fc_q.dst_mode != MODE_EXT);
+    ext_addr = (field_q == FIELD_DST_ADDR) && (fc_q.dst_mode == MODE_EXT);
+    reference = '0;
+    for (int i = 0; i < PAN_ID_W / BYTE_W; i++) begin
+      if (pan && lane[i]) reference = reference | regs_addr_cfg.pan_id[BYTE_W*i+:BYTE_W];
+      if (short_addr && lane[i]) reference = reference | regs_addr_cfg.short_addr[BYTE_W*i+:BYTE_W];
+    end
+    for (int i = 0; i < ADDR_BYTES; i++) begin
+      if (ext_addr && lane[i]) reference = reference | regs_addr_cfg.ext_addr[BYTE_W*i+:BYTE_W];
+    end
   end
 
   // Compare the destination byte by byte
@@ -630,27 +661,28 @@ module cty_tsch_rx
 
   // RX buffer writer
   cty_tsch_rx_buf u_buf (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs_rx_release(regs_rx_release),
-      .slot_buf_asn   (slot_all_state.running ? slot_all_state.asn : '0),
-      .seq_buf_context(seq_rx_context),
-      .rx_buf_phr     (phr_byte && !phr_short && !radio_tsch_sfd),
-      .rx_buf_length  (radio_tsch_rx_data[PHR_LEN_W-1:0]),
-      .rx_buf_sfd_time(sfd_time_q),
-      .rx_buf_byte    (mac_byte),
-      .rx_buf_index   (index_q),
-      .rx_buf_data    (radio_tsch_rx_data),
-      .rx_buf_end     (last_byte),
-      .rx_buf_truncate(truncate),
-      .rx_buf_decide  (end_2_q),
-      .rx_buf_deliver (deliver_2_q && !tsu_tsch_sync_frame),
-      .rx_buf_ack     (ack_needed_2_q),
-      .rx_buf_nack    (nack_2_q),
-      .buf_rx_writable(buf_rx_writable),
-      .rx_mem_req     (rx_mem_req),
-      .rx_regs_full   (rx_regs_full),
-      .buf_regs_ready (buf_regs_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_rx_release (regs_rx_release),
+      .slot_buf_asn    (slot_all_state.asn),
+      .slot_buf_running(slot_all_state.running),
+      .seq_buf_context (seq_rx_context),
+      .rx_buf_phr      (phr_byte && !phr_short && !radio_tsch_sfd),
+      .rx_buf_length   (radio_tsch_rx_data[PHR_LEN_W-1:0]),
+      .rx_buf_sfd_time (sfd_time_q),
+      .rx_buf_byte     (mac_byte),
+      .rx_buf_index    (index_q),
+      .rx_buf_data     (radio_tsch_rx_data),
+      .rx_buf_end      (last_byte),
+      .rx_buf_truncate (truncate),
+      .rx_buf_decide   (end_2_q),
+      .rx_buf_deliver  (deliver_2_q && !tsu_tsch_sync_frame),
+      .rx_buf_ack      (ack_needed_2_q),
+      .rx_buf_nack     (nack_2_q),
+      .buf_rx_writable (buf_rx_writable),
+      .rx_mem_req      (rx_mem_req),
+      .rx_regs_full    (rx_regs_full),
+      .buf_regs_ready  (buf_regs_ready)
   );
 
 endmodule

@@ -9,6 +9,7 @@ module cty_tsch_rx_buf
     // Host release and slot context
     input logic        [NUM_RX_BUF-1:0] regs_rx_release,
     input asn_t                         slot_buf_asn,
+    input logic                         slot_buf_running,
     input rx_context_t                  seq_buf_context,
 
     // Frame from the parser
@@ -52,8 +53,11 @@ module cty_tsch_rx_buf
   } buf_state_e;
 
   // Metadata of the frame being written
+  // The ASN is kept as it is and cleared on its way to the RAM when the
+  // schedule was not running.
   typedef struct packed {
     nt_t                     sfd_time;
+    logic                    running;
     asn_t                    asn;
     rx_context_t             slot;
     logic [PHR_LEN_W-1:0]    length;
@@ -136,6 +140,7 @@ module cty_tsch_rx_buf
       .en(alloc),
       .d({
         rx_buf_sfd_time,
+        slot_buf_running,
         slot_buf_asn,
         seq_buf_context,
         rx_buf_length - PHR_LEN_W'(FCS_BYTES),
@@ -203,23 +208,23 @@ module cty_tsch_rx_buf
     end
   end
 
-  // Form the metadata words
+  // Form the RAM word, a frame word or one of the metadata words
   always_comb begin
     lanes = {lane_q[3], lane_q[2], lane_q[1], lane_q[0]};
-    case (meta_index_q)
-      2'd0: begin
-        meta_word = '0;
-        meta_word[PHR_LEN_W-1:0] = meta_q.length;
-        meta_word[7] = ack_q;
-        meta_word[8] = nack_q;
-        meta_word[9] = meta_q.slot.slotframe;
-        meta_word[13:10] = meta_q.slot.channel;
-        meta_word[14] = meta_q.slot.scan;
-      end
-      2'd1: meta_word = meta_q.asn[31:0];
-      2'd2: meta_word = {meta_q.sfd_time[NT_W-1:32], 8'h00, meta_q.asn[ASN_W-1:32]};
-      default: meta_word = meta_q.sfd_time[31:0];
-    endcase
+    meta_word = '0;
+    if (meta_index_q == 2'd0) begin
+      meta_word[PHR_LEN_W-1:0] = meta_q.length;
+      meta_word[7] = ack_q;
+      meta_word[8] = nack_q;
+      meta_word[9] = meta_q.slot.slotframe;
+      meta_word[13:10] = meta_q.slot.channel;
+      meta_word[14] = meta_q.slot.scan;
+    end
+    if ((meta_index_q == 2'd1) && meta_q.running) meta_word = meta_word | meta_q.asn[31:0];
+    if ((meta_index_q == 2'd2) && meta_q.running)
+      meta_word = meta_word | 32'(meta_q.asn[ASN_W-1:32]);
+    if (meta_index_q == 2'd2) meta_word = meta_word | {meta_q.sfd_time[NT_W-1:32], 16'h0000};
+    if (meta_index_q == 2'd3) meta_word = meta_word | meta_q.sfd_time[31:0];
   end
 
   // Drive the RAM request
