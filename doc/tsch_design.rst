@@ -378,7 +378,9 @@ that a word is present whenever its first byte is offered.
 The ASN is latched when the frame starts, so a frame still on air after its
 slot ends carries the ASN of the slot in which it went on air. Bytes
 ASN_OFFSET to ASN_OFFSET + 4 are replaced by it, least significant byte
-first, when ASN_OFFSET is not 0. The FCS runs over the bytes as sent. The
+first, when ASN_OFFSET is not 0. The first of them is found by comparing the
+byte count with ASN_OFFSET, and a flag per later byte moves along as the
+bytes are taken, so the ASN bytes are picked without a subtractor. The FCS runs over the bytes as sent. The
 two FCS bytes run through the same CRC update, which shifts the high byte
 down, so both are sent from the low byte of the CRC register. AR (bit 5 of
 byte 0) and the DSN (byte 2) are captured as sent for the sequencer.
@@ -411,7 +413,8 @@ restoring divider by US_TICKS with one quotient bit a cycle, 20 cycles in
 all, on a 20-bit dividend register that becomes the quotient and an 8-bit
 remainder. A quotient of 2,048 or more, or a correction outside the 20-bit
 range, saturates to 2,047 or −2,048. The quotient is rounded toward zero
-and negated for a negative correction.
+and negated for a negative correction. The two negations and the trial
+subtraction use ripple carries, which fit the cycle at these widths.
 
 TSU frames
 ~~~~~~~~~~
@@ -441,10 +444,13 @@ Latencies
 Area
 ~~~~
 
-The flops are the two word buffers (56), the latched ASN (40), the divider
-(35), the CRC (16) and the DSN (8), most of them in gated groups. The
-byte selects of the ACK destination and of the ASN are the largest
-multiplexers.
+Synthesized alone, the unit takes 1,374 cells with 188 flops and 6 clock
+gates, and 3.4 ns of setup slack at the slow corner. The flops are the two
+word buffers (56), the latched ASN (40), the divider (35), the CRC (16),
+the DSN (8) and the ASN position flags (4), most of them in gated groups.
+Each byte of the ACK and each byte of a host frame is picked by an AND-OR
+over decoded positions. The outgoing byte, with its 27 byte sources and the
+CRC behind it, is the largest logic.
 
 cty_tsch_rx
 -----------

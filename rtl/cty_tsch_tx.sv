@@ -60,7 +60,22 @@ module cty_tsch_tx
   localparam int unsigned DIV_W = 20;
   localparam int unsigned DIV_COUNT_W = $clog2(DIV_W + 1);
   localparam logic [CORR_US_W-1:0] CORR_MAX = {1'b0, {(CORR_US_W - 1) {1'b1}}};
+  localparam logic [PHR_LEN_W-1:0] PHR_PASS_LAST = {{(PHR_LEN_W - 1) {1'b1}}, 1'b0};
   localparam logic [CORR_US_W-1:0] CORR_MIN = {1'b1, {(CORR_US_W - 1) {1'b0}}};
+
+  // Negate x when negate is set, as the ones' complement plus one with a
+  // ripple carry, which is short enough for these widths and smaller than a
+  // lookahead adder
+  function automatic logic [DIV_W-1:0] negate_if(logic [DIV_W-1:0] x, logic negate);
+    logic [DIV_W-1:0] result;
+    logic             carry;
+    carry = negate;
+    for (int i = 0; i < DIV_W; i++) begin
+      result[i] = x[i] ^ negate ^ carry;
+      carry = carry && (x[i] != negate);
+    end
+    return result;
+  endfunction
 
   typedef enum logic [2:0] {
     TX_IDLE,
@@ -113,22 +128,27 @@ module cty_tsch_tx
   logic                         prepared;
   logic                         send_now;
   tx_phase_e                    start_phase;
-  // Only the length and the ASN offset of the descriptor are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  desc_t                        desc;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                         body_empty;
-  logic       [  PHR_LEN_W-1:0] body_last;
+  logic                         body_end;
+  logic       [  PHR_LEN_W-1:0] count_next;
   logic       [     BYTE_W-1:0] phr;
   logic       [     BYTE_W-1:0] desc_byte;
   logic       [     BYTE_W-1:0] ack_byte;
   logic       [     BYTE_W-1:0] data;
   logic                         pass_last;
-  logic       [ WORD_IDX_W-1:0] last_word;
   logic                         more_words;
   logic                         request_set;
   logic                         div_step;
   logic       [  CORR_US_W-1:0] corr_us;
+
+  // Frame fields of the descriptor
+  logic       [  PHR_LEN_W-1:0] desc_length;
+  logic       [  PHR_LEN_W-1:0] desc_asn_offset;
+
+  // ASN field position, one flag per byte after the first
+  logic       [  ASN_BYTES-2:0] asn_next_q;
+  logic                         asn_start;
+  logic       [  ASN_BYTES-1:0] asn_select;
 
   // Decode the request and the byte handshake
   always_comb begin
@@ -141,62 +161,88 @@ module cty_tsch_tx
     first_take = take && (phase_q == TX_BODY) && (source_q == SOURCE_DESC) && (count_q[1:0] == '0);
   end
 
-  // Size the frame
+  // Select the descriptor fields
   always_comb begin
-    desc = txq_all_desc[desc_q];
-    body_empty = 1'b0;
-    if (source_q == SOURCE_ACK) begin
-      body_last = PHR_LEN_W'(ACK_HEAD_BYTES + ACK_TAIL_BYTES - 1) +
-          PHR_LEN_W'(seq_tx_req.ack.dst_ext ? EXT_BYTES : SHORT_BYTES);
-    end else begin
-      body_last  = desc.length - 1'b1;
-      body_empty = desc.length == '0;
+    desc_length = '0;
+    desc_asn_offset = '0;
+    for (int d = 0; d < NUM_DESC; d++) begin
+      if (desc_q == DESC_IDX_W'(d)) begin
+        desc_length = desc_length | txq_all_desc[d].length;
+        desc_asn_offset = desc_asn_offset | txq_all_desc[d].asn_offset;
+      end
     end
-    phr = BYTE_W'(body_last) + BYTE_W'(FCS_BYTES + 1);
-    if (body_empty) phr = BYTE_W'(FCS_BYTES);
+  end
+
+  // Size the frame
+  // The body ends when the next count reaches the number of body bytes.
+  always_comb begin
+    count_next = count_q + 1'b1;
+    body_empty = (source_q != SOURCE_ACK) && (desc_length == '0);
+    if (source_q == SOURCE_ACK) begin
+      phr = seq_tx_req.ack.dst_ext ? BYTE_W'(ACK_HEAD_BYTES + EXT_BYTES + ACK_TAIL_BYTES + FCS_BYTES) :
+          BYTE_W'(ACK_HEAD_BYTES + SHORT_BYTES + ACK_TAIL_BYTES + FCS_BYTES);
+      body_end = count_next == PHR_LEN_W'(phr - BYTE_W'(FCS_BYTES));
+    end else begin
+      phr = {1'b0, desc_length} + BYTE_W'(FCS_BYTES);
+      body_end = count_next == desc_length;
+    end
+  end
+
+  // Follow the ASN field through the frame
+  // Its first byte is found by comparing the count with ASN_OFFSET, and a
+  // flag per later byte moves along as the bytes are taken.
+  assign asn_start  = (desc_asn_offset != '0) && (count_q == desc_asn_offset);
+  assign asn_select = {asn_next_q, asn_start};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) asn_next_q <= '0;
+    else if (prepare) asn_next_q <= '0;
+    else if (take && (phase_q == TX_BODY)) asn_next_q <= {asn_next_q[ASN_BYTES-3:0], asn_start};
   end
 
   // Pick a frame byte from the word buffers, with the ASN over its field
   always_comb begin
-    logic [   PHR_LEN_W:0] asn_index;
-    logic [  8*BYTE_W-1:0] asn_bytes;
-    logic                  asn_hit;
     logic [RAM_DATA_W-1:0] word;
     word = {current_q, next_q[BYTE_W-1:0]};
-    desc_byte = word[BYTE_W*count_q[1:0]+:BYTE_W];
-    asn_index = {1'b0, count_q} - {1'b0, desc.asn_offset};
-    asn_hit = (desc.asn_offset != '0) && !asn_index[PHR_LEN_W] &&
-        (asn_index[PHR_LEN_W-1:0] < PHR_LEN_W'(ASN_BYTES));
-    asn_bytes = {(8 * BYTE_W - ASN_W)'(0), asn_q};
-    if (asn_hit) desc_byte = asn_bytes[BYTE_W*asn_index[2:0]+:BYTE_W];
+    desc_byte = '0;
+    for (int lane = 0; lane < RAM_BYTES_PER_WORD; lane++) begin
+      if ((count_q[1:0] == 2'(lane)) && (asn_select == '0)) begin
+        desc_byte = desc_byte | word[BYTE_W*lane+:BYTE_W];
+      end
+    end
+    for (int i = 0; i < ASN_BYTES; i++) begin
+      if (asn_select[i]) desc_byte = desc_byte | asn_q[BYTE_W*i+:BYTE_W];
+    end
   end
 
   // Build the Enhanced ACK byte
+  // Each byte position is decoded once, and the address bytes beyond the
+  // second and the IE bytes of a short address move with the address mode.
   always_comb begin
-    logic [         3:0] index;
-    logic [         1:0] tail;
-    logic [2*BYTE_W-1:0] fc;
-    logic [         3:0] dst_bytes;
-    logic [2*BYTE_W-1:0] content;
-    index = count_q[3:0];
-    fc = seq_tx_req.ack.dst_ext ? ACK_FC_EXT : ACK_FC_SHORT;
-    dst_bytes = seq_tx_req.ack.dst_ext ? 4'(EXT_BYTES) : 4'(SHORT_BYTES);
-    tail = 2'(index - 4'(ACK_HEAD_BYTES) - dst_bytes);
+    logic [              15:0] position;
+    logic                      ext;
+    logic [      2*BYTE_W-1:0] content;
+    logic [ACK_TAIL_BYTES-1:0] tail;
+    ext = seq_tx_req.ack.dst_ext;
     content = {seq_tx_req.ack.nack, (2 * BYTE_W - CORR_US_W - 1)'(0), corr_us};
-    case (index)
-      4'd0: ack_byte = fc[BYTE_W-1:0];
-      4'd1: ack_byte = fc[2*BYTE_W-1:BYTE_W];
-      4'd2: ack_byte = seq_tx_req.ack.dsn;
-      default: ack_byte = seq_tx_req.ack.dst[BYTE_W*3'(index-4'(ACK_HEAD_BYTES))+:BYTE_W];
-    endcase
-    if (index >= 4'(ACK_HEAD_BYTES) + dst_bytes) begin
-      case (tail)
-        2'd0: ack_byte = ACK_IE_TIME[BYTE_W-1:0];
-        2'd1: ack_byte = ACK_IE_TIME[2*BYTE_W-1:BYTE_W];
-        2'd2: ack_byte = content[BYTE_W-1:0];
-        default: ack_byte = content[2*BYTE_W-1:BYTE_W];
-      endcase
+    for (int i = 0; i < 16; i++) position[i] = count_q[3:0] == 4'(i);
+    for (int t = 0; t < ACK_TAIL_BYTES; t++) begin
+      tail[t] = ext ? position[ACK_HEAD_BYTES+EXT_BYTES+t] : position[ACK_HEAD_BYTES+SHORT_BYTES+t];
     end
+    ack_byte = '0;
+    if (position[0]) ack_byte = ack_byte | ACK_FC_SHORT[BYTE_W-1:0];
+    if (position[1])
+      ack_byte = ack_byte | (ext ? ACK_FC_EXT[2*BYTE_W-1:BYTE_W] : ACK_FC_SHORT[2*BYTE_W-1:BYTE_W]);
+    if (position[2]) ack_byte = ack_byte | seq_tx_req.ack.dsn;
+    for (int j = 0; j < EXT_BYTES; j++) begin
+      if (position[ACK_HEAD_BYTES+j] && (ext || (j < SHORT_BYTES))) begin
+        ack_byte = ack_byte | seq_tx_req.ack.dst[BYTE_W*j+:BYTE_W];
+      end
+    end
+    if (tail[0]) ack_byte = ack_byte | ACK_IE_TIME[BYTE_W-1:0];
+    if (tail[1]) ack_byte = ack_byte | ACK_IE_TIME[2*BYTE_W-1:BYTE_W];
+    if (tail[2]) ack_byte = ack_byte | content[BYTE_W-1:0];
+    if (tail[3]) ack_byte = ack_byte | content[2*BYTE_W-1:BYTE_W];
   end
 
   // Select the outgoing byte
@@ -226,7 +272,9 @@ module cty_tsch_tx
     endcase
     send_now = send_q || seq_tx_req.send;
     start_phase = (source_q == SOURCE_TSU) ? TX_PASS : TX_PHR;
-    pass_last = phr_seen_q ? (count_q == PHR_LEN_W'(1)) : (tsu_tsch_tx_data[PHR_LEN_W-1:0] == '0);
+    // A TSU frame counts up from the complement of its PHR length, so that
+    // the count shares the incrementer of the other frames.
+    pass_last = phr_seen_q ? (count_q == PHR_PASS_LAST) : (tsu_tsch_tx_data[PHR_LEN_W-1:0] == '0);
 
     phase_d = phase_q;
     count_d = count_q;
@@ -239,18 +287,18 @@ module cty_tsch_tx
         count_d = '0;
       end
       TX_BODY: begin
-        if (take) count_d = count_q + 1'b1;
-        if (take && (count_q == body_last)) begin
+        if (take) count_d = count_next;
+        if (take && body_end) begin
           phase_d = TX_FCS;
           count_d = '0;
         end
       end
       TX_FCS: begin
-        if (take) count_d = count_q + 1'b1;
+        if (take) count_d = count_next;
         if (take && count_q[0]) phase_d = TX_IDLE;
       end
       TX_PASS: begin
-        if (take) count_d = phr_seen_q ? count_q - 1'b1 : tsu_tsch_tx_data[PHR_LEN_W-1:0];
+        if (take) count_d = phr_seen_q ? count_next : ~tsu_tsch_tx_data[PHR_LEN_W-1:0];
         if (take && pass_last) phase_d = TX_IDLE;
       end
     endcase
@@ -332,8 +380,7 @@ module cty_tsch_tx
   // taken, so a word arrives in time at one byte per cycle with one cycle of
   // grant wait.
   always_comb begin
-    last_word = WORD_IDX_W'((desc.length - 1'b1) >> 2);
-    more_words = !body_empty && (fetch_q <= {1'b0, last_word});
+    more_words = {fetch_q, 2'b00} < {1'b0, desc_length};
     request_set = (source_q == SOURCE_DESC) && !request_q && !arriving_q &&
         (!next_valid_q || first_take) && more_words && (space_q == '0) && !abort &&
         ((phase_q == TX_PREPARE) || (phase_q == TX_READY) || (phase_q == TX_PHR) ||
@@ -397,11 +444,23 @@ module cty_tsch_tx
     logic        [  US_TICKS_W:0] shifted;
     logic        [US_TICKS_W+1:0] trial;
     corr = seq_tx_req.ack.corr_ticks;
-    magnitude = corr[NT_W-1] ? -corr[DIV_W-1:0] : corr[DIV_W-1:0];
+    magnitude = negate_if(corr[DIV_W-1:0], corr[NT_W-1]);
     div_step = div_count_q != '0;
     shifted = {remainder_q, quotient_q[DIV_W-1]};
-    trial = {1'b0, shifted} - {2'b0, regs_us_ticks};
-    quotient_d = {quotient_q[DIV_W-2:0], !trial[US_TICKS_W+1]};
+    // Subtract with a ripple borrow, which fits the cycle at this width
+    begin
+      logic borrow;
+      borrow = 1'b0;
+      for (int i = 0; i <= US_TICKS_W + 1; i++) begin
+        logic a;
+        logic b;
+        a = (i <= US_TICKS_W) ? shifted[i] : 1'b0;
+        b = (i < US_TICKS_W) ? regs_us_ticks[i] : 1'b0;
+        trial[i] = a ^ b ^ borrow;
+        borrow = (!a && (b || borrow)) || (b && borrow);
+      end
+    end
+    quotient_d  = {quotient_q[DIV_W-2:0], !trial[US_TICKS_W+1]};
     remainder_d = trial[US_TICKS_W+1] ? shifted[US_TICKS_W-1:0] : trial[US_TICKS_W-1:0];
     if (prepare) begin
       quotient_d  = magnitude;
@@ -439,8 +498,7 @@ module cty_tsch_tx
     logic overflow;
     overflow = !div_range_q || (quotient_q[DIV_W-1:CORR_US_W-1] != '0);
     if (overflow) corr_us = div_sign_q ? CORR_MIN : CORR_MAX;
-    else if (div_sign_q) corr_us = -quotient_q[CORR_US_W-1:0];
-    else corr_us = quotient_q[CORR_US_W-1:0];
+    else corr_us = CORR_US_W'(negate_if(DIV_W'(quotient_q[CORR_US_W-1:0]), div_sign_q));
   end
 
   assign tx_seq_status.busy = phase_q != TX_IDLE;
