@@ -974,8 +974,6 @@ async def test_lower_root_appears(dut):
     newcomer = plans.pop()
     newcomer.founder, newcomer.parent, newcomer.tsu_id = True, None, 0x0008
     hosts = await cold_start(env, plans, 0x100, join_limit=3_000_000)
-    for host in hosts:
-        host.run()
 
     # found the second network far away in time and ASN
     tmpl = tsch_template()
