@@ -243,6 +243,10 @@ class NetNode(Node):
         self.dut.rst_n[self.index].value = 0
         self.in_reset = True
         self.apb.clear()
+
+        # drop a host access that a cancelled task left behind on either bus
+        for name in ("psel", "penable", "tsch_psel", "tsch_penable"):
+            getattr(self.dut, name)[self.index].value = 0
         self.model.reset()
         self.tsch.reset_values()
         if self.events is not None:

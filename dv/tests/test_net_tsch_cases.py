@@ -1030,6 +1030,8 @@ async def test_reset_in_traffic(dut):
 
     # reset node 2 with frames queued through it
     victim = hosts[2]
+    victim.paused = True
+    await env.nodes[2].sleep(2 * POLL)
     victim.stop()
     dut._log.info("resetting node 2 at edge %d with %d frames queued", env.nodes[2].current_edge,
                   len(victim.descriptor_frames))
