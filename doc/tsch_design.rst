@@ -324,7 +324,13 @@ the cycle of the slot start event, and e the cycle of an RX event strobe.
 
 While the schedule is stopped and CTRL.SCAN is set, rx_on, the channel and
 the scan bit of the RX context follow the configuration and the slot state
-without a flop, so they change in the cycle after the access phase.
+without a flop, so they change in the cycle after the access phase. A frame
+of the block still on air after a stop keeps rx_on low and the channel of its
+slot until it is done. The RX context takes the channel from the radio
+channel output, so a frame received in scan records SCAN_CHANNEL. Its
+slotframe is that of the cell of the slot in progress, and 0 in a slot
+without a cell, in a slot that idles behind a frame still on air, and while
+the schedule is stopped.
 
 The sequencer relies on the RX parser to hold ``sfd_time`` from the SFD
 strobe to the next SFD strobe, and ``phr_len`` and the ACK fields other than
@@ -334,7 +340,7 @@ frame end cycle. The checker asserts these holds.
 Area
 ~~~~
 
-The sequencer's state is small (94 flops). Most of its logic is the 3:1
+The sequencer's state is small (95 flops). Most of its logic is the 3:1
 multiplexer on the 48-bit request base and the two 27:1 bit selects of the
 serial subtractor, which replace a 48-bit subtractor that would not meet the
 cycle at the slow corner as a ripple chain.

@@ -118,6 +118,7 @@ module cty_tsch_seq
   logic                            next_valid_q;
   logic                            next_drop_q;
   slot_plan_t                      current_q;
+  logic                            cell_q;
   logic                            wait_q;
   logic                            fire_q;
   logic                            started_q;
@@ -641,6 +642,7 @@ module cty_tsch_seq
       channel_q  <= '0;
       tx_cca_q   <= 1'b0;
       slot_cut_q <= 1'b0;
+      cell_q     <= 1'b0;
     end else begin
       rx_on_q <= (state_d == SEQ_ACK_WINDOW) || (state_d == SEQ_ACK_RX) ||
           (state_d == SEQ_RX_WINDOW) || (state_d == SEQ_RX_LIMIT) ||
@@ -649,6 +651,9 @@ module cty_tsch_seq
       if (load && next_valid_q && !next_drop_q && next_q.has_cell) channel_q <= next_channel_q;
       if (prepare) tx_cca_q <= (prepare_source != SOURCE_ACK) && lead_cca;
       slot_cut_q <= cut;
+      // Keep the cell of the slot in progress for the RX metadata
+      if (load) cell_q <= next_valid_q && !next_drop_q && next_q.has_cell;
+      else if (slot_end) cell_q <= 1'b0;
     end
   end
 
@@ -731,7 +736,7 @@ module cty_tsch_seq
 
   // Record the slot context of a received frame
   assign seq_rx_context.scan = scan_active;
-  assign seq_rx_context.slotframe = current_q.slotframe;
+  assign seq_rx_context.slotframe = cell_q && current_q.slotframe;
   assign seq_rx_context.channel = tsch_radio_channel;
   assign tsch_radio_tx_cca = tx_cca_q;
   assign seq_regs_events.slot_cut = slot_cut_q;
