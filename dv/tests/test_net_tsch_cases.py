@@ -256,7 +256,8 @@ class Host:
         return status
 
     # Founding node
-    async def found(self, start_asn):
+    async def found(self, start_asn, choose=None):
+        """Become root and start; choose(nt) may give (START_ASN, START_TIME) instead."""
         node, tsch = self.node, self.tsch
         await node.enable(root_eligible=True)
         for _ in range(400):
@@ -269,6 +270,8 @@ class Host:
         assert await tsch.read("SYNC") == 1, f"node {node.index}: root without the TSCH sync flag"
         nt = await self.network_time()
         start_time = (nt + 3 * START_MARGIN) & NT_MASK
+        if choose is not None:
+            start_asn, start_time = choose(nt)
         await self.start(start_asn, start_time)
         self.log.info("node %d founded the network at ASN %#x", node.index, start_asn)
 
@@ -975,14 +978,28 @@ async def test_lower_root_appears(dut):
     newcomer.founder, newcomer.parent, newcomer.tsu_id = True, None, 0x0008
     hosts = await cold_start(env, plans, 0x100, join_limit=3_000_000)
 
-    # found the second network far away in time and ASN
+    # Found the second network far away in time and ASN. A TSCH node hears only in its own cells, so the
+    # second network's slots are lined up with the first one's, and its ASN agrees with it modulo 6 so that
+    # node 4's TX slot falls in an RX cell of node 3 on the same channel.
     tmpl = tsch_template()
     other = Host(env, env.nodes[4], newcomer, tmpl)
     hosts.append(other)
     await other.bring_up()
     await env.nodes[4].write("PRESET_LO", 0x0000_0000)
     await env.nodes[4].write("PRESET_HI", 0x0000_4000)
-    await other.found(0x7_0000)
+    await env.nodes[4].sleep(16)
+    pair = await snapshot_pairs(env, 3, 4, 1, 8)
+    offset = round(compare_snapshots(*pair)[0] / TICK_NS)
+    _, mesh_asn, mesh_time = hosts[3].started[0]
+    asn_shift = 0x7_0000 - 0x7_0000 % 6
+
+    def choose(nt):
+        mesh_now = (nt - offset) & NT_MASK
+        slots = -(-signed48(mesh_now + 3 * START_MARGIN - mesh_time) // tmpl.slot_ticks)
+        return mesh_asn + slots + asn_shift, (mesh_time + slots * tmpl.slot_ticks + offset) & NT_MASK
+
+    dut._log.info("node 4 runs %#x ticks ahead of the first network", offset)
+    await other.found(0x7_0000, choose)
     other.run()
     await env.nodes[0].sleep(6 * SYNC_PERIOD)
     dut._log.info("second network running under ID %#x; bringing node 4 into range of node 3", 0x0008)
@@ -1007,7 +1024,7 @@ async def test_lower_root_appears(dut):
             f"node {i}: {states[i]}"
         assert await hosts[i].tsch.read("STATUS") & 3 == 1, f"node {i}: schedule not running after the rejoin"
         assert hosts[i].relocks >= 1 and hosts[i].time_lost >= 1, f"node {i}: no relock or TIME_LOST"
-        assert hosts[i].joins[-1]["beacon_asn"] >= 0x7_0000, f"node {i}: rejoined from {hosts[i].joins[-1]}"
+        assert hosts[i].joins[-1]["beacon_asn"] >= 0x6_0000, f"node {i}: rejoined from {hosts[i].joins[-1]}"
     assert other.time_lost == 0 and len(other.started) == 1
     check_radio(env)
 
