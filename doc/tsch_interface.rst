@@ -803,9 +803,11 @@ given per cycle. The cycle is fixed by the event that decides it:
      - outcome given in
    * - the radio's cca_abort in cycle A
      - A + 1 (CCA_BUSY)
-   * - tx_start and the last byte taken, the later of them in cycle X
+   * - tx_start in cycle X, with the last byte already taken
      - X + 1 (SENT, or NO_ACK for a frame with AR whose ACK window is not
        opened)
+   * - the last byte taken in cycle X, after tx_start
+     - X + 2 (SENT, or NO_ACK as above)
    * - end of the frame received in the ACK window, last byte in cycle E
      - E + 3 (ACK_OK or NO_ACK)
    * - ACK window close or ACK limit first reached in cycle c
@@ -1010,9 +1012,11 @@ the same sender delivered in between, is delivered again.
 
 The Enhanced ACK of a received frame is sent with its SFD at the frame's
 nominal end + US_TICKS × TS_TX_ACK_DELAY, if the slot has not ended before
-its valid instant. The block prepares the ACK after it has seen the end of
-the frame (see "Slot sequence"), and the preparation ends at most 25 cycles
-later. Valid rises at the later of cycle c + 2, c being the first cycle in
+its valid instant. The block prepares the ACK once it has seen the end of
+the frame (see "Slot sequence") and the slot's expected SFD instant (slot
+start + US_TICKS × TS_TX_OFFSET) has been reached, and the preparation ends
+at most 27 cycles after the later of the two. Valid rises at the later of
+cycle c + 2, c being the first cycle in
 which the ACK valid instant is reached, and the cycle in which the
 preparation ends.
 
@@ -1060,10 +1064,13 @@ E + 3. You release a buffer by writing a 1 to its bit in RX_FULL.
      - NACK, the NACK bit of that ACK
    * - 0
      - 9
-     - SLOTFRAME of the cell of the slot in the cycle of the PHR, 0 without a cell
+     - SLOTFRAME of the cell of the slot in the cycle of the PHR, 0 in a slot
+       without a cell, in a slot that idles behind a frame still on air, and
+       while stopped
    * - 0
      - 13:10
-     - CHANNEL, the channel index in the cycle of the PHR
+     - CHANNEL, the radio channel index in the cycle of the PHR (SCAN_CHANNEL
+       in scan, the last cell's channel while stopped without scan)
    * - 0
      - 14
      - SCAN, received in scan mode
@@ -1143,10 +1150,16 @@ reaches the slot clock:
    start is refused with RUN_REFUSED and CTRL.RUN returns to 0.
 2. If a step strobe is high in that cycle, TIME_LOST is raised and nothing
    starts.
-3. If (START_TIME − NT) as a signed 48-bit value is below START_LEAD = 1,024
+3. If (START_TIME − NT) as a signed value is below START_LEAD = 1,024
    ticks, START_LATE is raised, CTRL.RUN returns to 0 and nothing starts.
 4. Otherwise the start is pending (STATUS.PENDING). Scan ends, and the
    setup of the schedule runs.
+
+START_TIME must lie less than 2\ :sup:`31` ticks (26.8 s) from NT, ahead or
+behind, when the start command reaches the block. The block compares the
+low 32 bits of START_TIME − NT, so a START_TIME further away gives a result
+that is not specified. The join procedure of the integration guide keeps
+START_TIME within one slot and your software's delay of NT.
 
 The first prefetch comes in cycle r + 1, where r is the first cycle in which
 START_TIME − US_TICKS × PREFETCH is reached and the setup has ended. The first slot starts when network time reaches
@@ -1166,8 +1179,9 @@ end. A stop that reaches the slot clock in or before the first cycle c in
 which a prefetch instant is reached withdraws that prefetch, so P brings no
 lock, no countdown and no change of the TSU frame's window or hold count. A
 stop that reaches it in P lets that prefetch happen, and its plan then gets
-NOT_SENT. STATUS.RUNNING falls when no slot runs and no frame of the block is
-on air.
+NOT_SENT. STATUS.RUNNING falls at the end of the last slot, together with
+the slot clock, even when a frame of the block is still on air, which then
+finishes.
 
 Time loss
 ~~~~~~~~~
@@ -1178,9 +1192,9 @@ when a slot starts and the start of the following slot is already reached.
 rx_on falls, a frame whose valid has risen finishes (with NO_ACK if it has
 AR), an ACK whose valid has not risen is not sent, every planned descriptor
 gets NOT_SENT, and queued descriptors keep their places. A time loss that
-finds the slot's sequence unfinished (rx_on high, a frame or ACK not yet
-sent or still on air, an ACK wait open) also raises SLOT_CUT, as a stop at
-the slot end does.
+finds the slot's sequence unfinished (rx_on high, an RX window not yet
+opened, a frame or ACK not yet sent or still on air, an ACK wait open) also
+raises SLOT_CUT, as a stop at the slot end does.
 
 Sync loss
 ~~~~~~~~~
