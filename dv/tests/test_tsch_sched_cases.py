@@ -576,8 +576,9 @@ async def test_steps_and_late_slots(dut):
     falls = [edge for edge in log.falls if edge >= step_edge]
     assert falls and falls[0] <= step_edge + 3, f"rx_on fell at {falls[:1]}, the step was at edge {step_edge + 1}"
     status = await node.irq_status()
-    soft.expect(status == irq_mask("STARTED", "TIME_LOST"),
-                f"IRQ_STATUS {status_irqs(status)} after a step in an RX window, expected STARTED and TIME_LOST")
+    soft.expect(status == irq_mask("STARTED", "TIME_LOST", "SLOT_CUT"),
+                f"IRQ_STATUS {status_irqs(status)} after a step in an RX window, "
+                "expected STARTED, TIME_LOST and SLOT_CUT")
     assert await node.read("CTRL") & 1 == 0 and await node.read("STATUS") & 3 == 0
     rises = len(log.rises)
     await node.cycles(tmpl.slot_ticks * 2)
@@ -794,13 +795,13 @@ async def test_scan_and_join(dut):
     size = 5
     parent_links = [Link(0, 0, tx=True, sync=True, neighbor=15), Link(2, 1, tx=True, neighbor=0)]
     joiner_links = [Link(0, 0, rx=True), Link(2, 1, rx=True)]
-    await parent.set_slotframe(0, size, parent_links, 0)
+    asn0 = 0x7_0000_1000
+    await parent.set_slotframe(0, size, parent_links, start_index(parent_links, asn0 % size))
     holder = []
     beacon = enhanced_beacon(ADDR[1], holder)
     asn_offset = holder[0]
     await parent.write_frame(0, beacon)
     await parent.write("DESC0_QUEUE", queue_word(len(beacon), 15, asn_offset))
-    asn0 = 0x7_0000_1000
     time0 = (parent.nt_of_fs(now_fs()) + 4000) & NT_MASK
     await parent.start_schedule(asn0, time0)
     cocotb.start_soon(keep_beacon_queued(parent, tmpl, len(beacon), asn_offset))
