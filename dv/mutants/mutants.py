@@ -13,12 +13,31 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.csv")
 TABLE_PATH = TABLE.relative_to(ROOT).as_posix()
 ACTIVE = Path(__file__).with_name("active_units.txt")
-BUILD = ROOT / "build" / "mutants"
+BUILD = Path(os.environ.get("CTY_BUILD_ROOT", ROOT / "build")) / "mutants"
 SEED = "clarity-tsu-mutants"
 TOTAL = 30
 TIMEOUT = 900
 
 UNITS = ["timebase", "stamp", "rxparse", "txins", "flood", "regress", "regs"]
+
+# TSCH rows: own units, files, seed and 30 rows, half control
+TSCH_SEED = "clarity-tsch-mutants"
+TSCH_UNITS = {
+    "tsch_slot": ["cty_tsch_slot.sv"],
+    "tsch_sched": ["cty_tsch_sched.sv"],
+    "tsch_txq": ["cty_tsch_txq.sv"],
+    "tsch_seq": ["cty_tsch_seq.sv"],
+    "tsch_tx": ["cty_tsch_tx.sv"],
+    "tsch_rx": ["cty_tsch_rx.sv", "cty_tsch_rx_buf.sv"],
+    "tsch_mem": ["cty_tsch_mem.sv", "cty_tsch_ram.sv"],
+    "tsch_regs": ["cty_tsch_regs.sv"],
+}
+
+# Blocks drawn and linted apart: seed, units, top module
+BLOCKS = [
+    (SEED, UNITS, "cty_tsu"),
+    (TSCH_SEED, list(TSCH_UNITS), "cty_tsch"),
+]
 
 # Operators in fixed order; a line takes the first that applies
 OPERATORS = [
@@ -46,13 +65,19 @@ SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localpara
 
 
 def unit_files(unit):
+    if unit in TSCH_UNITS:
+        return [ROOT / "rtl" / name for name in TSCH_UNITS[unit]]
     return sorted((ROOT / "rtl").glob(f"cty_{unit}*.sv"))
 
 
-def candidates():
+def block_of(unit):
+    return next(block for block in BLOCKS if unit in block[1])
+
+
+def candidates(units):
     """Return (kind, file, line number, text, old, new) for every mutable line."""
     rows = []
-    for unit in UNITS:
+    for unit in units:
         for path in unit_files(unit):
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 if SKIP.match(text) or "rst_n" in text or "<=" not in text and "=" not in text \
@@ -68,13 +93,13 @@ def candidates():
     return rows
 
 
-def shuffled(items):
+def shuffled(items, seed):
     """Shuffle with GNU shuf on a fixed random source."""
     lines = "\n".join(f"{i}" for i in range(len(items)))
     seed_stream = subprocess.run(
-        ["bash", "-c", f"yes {SEED} | head -c 1048576"],
+        ["bash", "-c", f"yes {seed} | head -c 1048576"],
         capture_output=True, check=True).stdout
-    seed_file = BUILD / "seed.bin"
+    seed_file = BUILD / f"{seed}.bin"
     BUILD.mkdir(parents=True, exist_ok=True)
     seed_file.write_bytes(seed_stream)
     out = subprocess.run(["shuf", f"--random-source={seed_file}"],
@@ -103,24 +128,38 @@ def default_test(unit):
     tests = {
         "regress": "dv/unit/regress/test_regress.py",
         "flood": "dv/test_network.py",
+        "tsch_sched": "dv/unit/tsch_sched/test_tsch_sched_unit.py",
+        "tsch_txq": "dv/unit/tsch_txq/test_tsch_txq.py",
+        "tsch_rx": "dv/unit/tsch_rx/test_tsch_rx.py",
     }
+    if unit.startswith("tsch_"):
+        return tests.get(unit, "dv/test_tsch.py")
     return tests.get(unit, "dv/test_radio.py")
 
 
 def draw():
-    """Add rows until the table holds TOTAL, half control, taking units in turn."""
+    """Add rows until each block holds TOTAL, half control, taking units in turn."""
     rows = read_table()
+    for seed, units, _ in BLOCKS:
+        draw_block(rows, seed, units)
+    write_table(rows)
+    print(f"table holds {len(rows)} rows")
+
+
+def draw_block(rows, seed, units):
     taken = {(r["file"], r["line"]) for r in rows}
-    need = {"control": TOTAL // 2 - sum(r["kind"] == "control" for r in rows),
-            "data": TOTAL - TOTAL // 2 - sum(r["kind"] == "data" for r in rows)}
+    own = [r for r in rows if r["unit"] in units]
+    need = {"control": TOTAL // 2 - sum(r["kind"] == "control" for r in own),
+            "data": TOTAL - TOTAL // 2 - sum(r["kind"] == "data" for r in own)}
     pools = {}
-    for candidate in shuffled([c for c in candidates() if (c[2], str(c[3])) not in taken]):
+    for candidate in shuffled([c for c in candidates(units) if (c[2], str(c[3])) not in taken],
+                              seed):
         pools.setdefault((candidate[0], candidate[1]), []).append(candidate)
     next_id = highest_id(rows) + 1
     while any(need.values()):
         added = False
         # Give the units with the fewest rows their turn first
-        for unit in sorted(UNITS, key=lambda u: sum(r["unit"] == u for r in rows)):
+        for unit in sorted(units, key=lambda u: sum(r["unit"] == u for r in rows)):
             for kind in ("control", "data"):
                 pool = pools.get((unit, kind))
                 if need[kind] <= 0 or not pool:
@@ -135,8 +174,6 @@ def draw():
                 added = True
         if not added:
             break
-    write_table(rows)
-    print(f"table holds {len(rows)} rows")
 
 
 def apply(row, copy):
@@ -185,9 +222,10 @@ def run_one(row):
         return row["id"], problem
     if row["test"].startswith(("eqy:", "sby:")):
         return prove(row, copy)
-    files = [str(copy / f) for f in (copy / "rtl/cty_tsu.f").read_text().split()]
+    top = block_of(row["unit"])[2]
+    files = [str(copy / f) for f in (copy / f"rtl/{top}.f").read_text().split()]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-                           "-Wno-style", "--top-module", "cty_tsu", *files],
+                           "-Wno-style", "--top-module", top, *files],
                           capture_output=True, cwd=copy)
     if lint.returncode != 0:
         return row["id"], "does not build"
