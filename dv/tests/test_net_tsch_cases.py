@@ -978,16 +978,15 @@ async def test_lower_root_appears(dut):
     newcomer.founder, newcomer.parent, newcomer.tsu_id = True, None, 0x0008
     hosts = await cold_start(env, plans, 0x100, join_limit=3_000_000)
 
-    # Found the second network far away in time and ASN. A TSCH node hears only in its own cells, so the
-    # second network's slots are lined up with the first one's, and its ASN agrees with it modulo 6 so that
-    # node 4's TX slot falls in an RX cell of node 3 on the same channel.
+    # Found the second network from a later reset, so that its network time is far behind, and far away
+    # in ASN. A TSCH node hears only in its own cells, so the second network's slots are lined up with the
+    # first one's, and its ASN agrees with it modulo 6 so that node 4's TX slot falls in an RX cell of
+    # node 3 on the same channel.
     tmpl = tsch_template()
     other = Host(env, env.nodes[4], newcomer, tmpl)
     hosts.append(other)
+    await env.nodes[4].reset()
     await other.bring_up()
-    await env.nodes[4].write("PRESET_LO", 0x0000_0000)
-    await env.nodes[4].write("PRESET_HI", 0x0000_4000)
-    await env.nodes[4].sleep(16)
     pair = await snapshot_pairs(env, 3, 4, 1, 8)
     offset = round(compare_snapshots(*pair)[0] / TICK_NS)
     _, mesh_asn, mesh_time = hosts[3].started[0]
@@ -998,7 +997,7 @@ async def test_lower_root_appears(dut):
         slots = -(-signed48(mesh_now + 3 * START_MARGIN - mesh_time) // tmpl.slot_ticks)
         return mesh_asn + slots + asn_shift, (mesh_time + slots * tmpl.slot_ticks + offset) & NT_MASK
 
-    dut._log.info("node 4 runs %#x ticks ahead of the first network", offset)
+    dut._log.info("node 4 runs %d ticks ahead of the first network", offset)
     await other.found(0x7_0000, choose)
     other.run()
     await env.nodes[0].sleep(6 * SYNC_PERIOD)
