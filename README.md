@@ -111,6 +111,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | formal proofs | every proof passes | 5 of 5, unbounded (k-induction or PDR) | `make formal` |
 | mutants | every one killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor | `make mutants` |
 | register-group views | equal | equal over three seeds of 20,000 cycles | `make gates` |
+| layout, whole block, 80 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 19,756 cells (33,705 with fill and taps), 53.4% utilization, 0 DRC violations, 0 unrouted nets, 0 antenna violations; setup slack +1.214 ns (slow) and +4.519 ns (fast), hold slack +0.185 ns (slow) and +0.101 ns (fast) | `make pnr` |
 | synthesized netlist in Icarus, started from X | control outputs known after reset, relayed time within 15 ns | 2 of 2 pass, no X at any output or register, relayed time 0.026 ns off | `make gatesim` |
 
 The exact runs use an air model that reports the SFD phase exactly, so
@@ -120,16 +121,19 @@ the receiver's clock edge and phase word, on a fixed seed. The accuracy
 figures come from one run of each test. The per-unit cell counts come from
 synthesizing each unit alone and add up to more than the whole block.
 The Murphi message model last passed with three nodes, 3-bit sequences
-and two syncs per run (717,483 states, and 1,165,126 with late copies). No
-layout figure is given in the table, because `make pnr` has not finished
-detailed routing (see the known issues).
+and two syncs per run (717,483 states, and 1,165,126 with late copies).
+The layout figures come from one `make pnr` run of the whole block on a
+clean clone with the committed syn/config.mk (stock flow on IHP SG13G2,
+45% core utilization, place density 0.60, setup and hold margins of 0.2 ns,
+syn/fastroute.tcl keeping part of Metal2 and Metal3 free) and
+syn/constraint.sdc (80 MHz, separate minimum and maximum delays on every
+port). It took about 90 minutes on 8 cores of a loaded machine.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | The one-tick pulse agreement is missed in the noisy single-hop run (12.9 ns against 12.5 ns). | With 20 ns RMS SFD noise the two nodes' network times differ by up to about 17.5 ns at an instant, while the mean errors meet their targets. The test stays in as a known issue. |
-| `make pnr` does not close the layout yet: no run has finished detailed routing, so there is no router DRC count of zero, no slack from extracted wires and no routed netlist for `make gatesim`. | On the release RTL the flow reached global routing with 19,630 cells (clock tree and 571 hold cells included) and 53% of the core in cells, with +0.21 ns worst setup slack at the slow corner and +0.16 ns worst hold slack at the fast corner on global-route estimates, and 1.10 ns of clock skew through the clock gates. Detailed routing left 25,692 violations after its first iteration and 13,999 after its second, and the third was not reducing them (13,820 at 70%), nearly all Metal2 spacing and shorts, because global routing had put almost every wire on Metal2 and Metal3. The run was stopped there. syn/fastroute.tcl, which keeps part of Metal2 and Metal3 free, was added after that run. A run with it spread the wire onto Metal4 and Metal5 and kept +0.11 ns of setup slack (slow) and +0.20 ns of hold slack (fast) at global routing, and detailed routing went from 12,789 to 5,431 to 4,978 violations in its first three iterations, still mostly Metal2 spacing and shorts. That run had not finished when this was written. |
 | cty_timebase is 1,013 cells over its guide of 4,300 when synthesized alone. | The slew, the two compare channels and the lookahead phase-error subtraction that timing needs account for it, as doc/design.rst details. The whole block is under its target of 18,500. |
 | The flood proof assumes more than the specification guarantees. | It assumes no copy of a relayed sync after a timeout and a root sequence within ±16,384 of the remembered one (`make formal`, see the test plan). |
 | The air model counts a relay under the root's restart count at the moment the relay ends. | A relay of an old sequence that ends just after the root's reset would count under the new run. The root restart test avoids that case and checks that it does. |
