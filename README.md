@@ -96,9 +96,9 @@ The test command is `make ci`, which runs `.ci/run`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cells, whole block | under 20,000 | 17,566 (3,447 flops, 74 clock gates, 1,306 buffers) | `make synth` |
-| cells per unit, each alone | | regress 5,715, timebase 5,313, regs 2,302, flood 2,113, stamp 1,920, txins 828, rxparse 757 | `make synth` |
-| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +3.57 ns | `make synth` |
+| cells, whole block | under 20,000 | 17,603 (3,448 flops, 74 clock gates, 1,392 buffers) | `make synth` |
+| cells per unit, each alone | | regress 5,761, timebase 5,294, regs 2,302, flood 2,132, stamp 1,920, txins 828, rxparse 757 | `make synth` |
+| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +3.28 ns | `make synth` |
 | rate against numpy.polyfit, 8 points 10 s apart, ±40 ppm, 20 ns noise, 40 seeds | within 0.01 ppm | 0.000002 ppm | `make test` (test_numerics) |
 | offset predicted 10 s ahead, same points | within 2 ns | 0.080 ns | `make test` (test_numerics) |
 | point to fit, worst case (8 points and a refit) | under 4,000 cycles | 1,990 cycles | `make test` (regression unit tests) |
@@ -113,6 +113,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | register-group views | equal | equal over three seeds of 20,000 cycles | `make gates` |
 | layout, whole block, 80 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 19,756 cells (33,705 with fill and taps), 53.4% utilization, 0 DRC violations, 0 unrouted nets, 0 antenna violations; setup slack +1.214 ns (slow) and +4.519 ns (fast), hold slack +0.185 ns (slow) and +0.101 ns (fast) | `make pnr` |
 | synthesized netlist in Icarus, started from X | control outputs known after reset, relayed time within 15 ns | 2 of 2 pass, no X at any output or register, relayed time 0.026 ns off | `make gatesim` |
+| routed netlist of the layout above in Icarus, started from X | the same | 2 of 2 pass, relayed time 0.026 ns off | `make gatesim NETLIST=.../6_final.v` |
 
 The exact runs use an air model that reports the SFD phase exactly, so
 they measure the arithmetic of stamping, fitting and steering. The noisy
