@@ -103,21 +103,23 @@ def sync_template(index):
     return SyncTemplate.default(pan=PAN, src=short_addr(index))
 
 
-def enhanced_beacon(index, dsn):
-    """EB with a header termination IE and a TSCH Synchronization IE whose ASN starts at byte 15."""
+def enhanced_beacon(index, dsn, root):
+    """EB with a header termination IE, a TSCH Synchronization IE whose ASN starts at byte 15, and the
+    sender's TSU root ID as payload."""
     ies = bytes([0x00, 0x3F, 0x08, 0x88, 0x06, 0x1A]) + bytes(5) + bytes([index])
     body = build_frame(BEACON, dsn=dsn, dst_pan=PAN, dst=0xFFFF, src=short_addr(index), version=2,
-                       ie_present=True, payload=ies)
+                       ie_present=True, payload=ies + root.to_bytes(2, "little"))
     assert body[EB_ASN_OFFSET - 2:EB_ASN_OFFSET] == bytes([0x06, 0x1A])
     return body
 
 
 def parse_beacon(data):
-    """(sender index, ASN) of an EB built by enhanced_beacon, or None."""
+    """(sender index, ASN, root ID) of an EB built by enhanced_beacon, or None."""
     header = parse_header(data)
-    if header is None or header.frame_type != BEACON or len(data) != EB_ASN_OFFSET + 6:
+    if header is None or header.frame_type != BEACON or len(data) != EB_ASN_OFFSET + 8:
         return None
-    return data[EB_ASN_OFFSET + 5], int.from_bytes(data[EB_ASN_OFFSET:EB_ASN_OFFSET + 5], "little")
+    return (data[EB_ASN_OFFSET + 5], int.from_bytes(data[EB_ASN_OFFSET:EB_ASN_OFFSET + 5], "little"),
+            int.from_bytes(data[EB_ASN_OFFSET + 6:EB_ASN_OFFSET + 8], "little"))
 
 
 def data_frame(sender, receiver, dsn, origin, number):
@@ -205,6 +207,7 @@ class Host:
         self.eb_sent = 0
         self.time_lost = 0
         self.relocks = 0
+        self.foreign_beacons = 0
         self.join_limit = 4_000_000
 
     # Bring-up
@@ -346,7 +349,9 @@ class Host:
         if stale:
             await tsch.write_raw(0x164, stale)
 
-        # first EB after the lock
+        # First EB after the lock from a node that follows the same root. An EB from a node that has not
+        # yet followed a root change carries the old network's ASN, and a join from it is wrong.
+        root = await node.read("STATUS") >> 16
         beacon = None
         while beacon is None:
             assert node.current_edge - begin < limit_cycles, f"node {node.index}: no beacon after the lock"
@@ -358,10 +363,15 @@ class Host:
                     await tsch.write_raw(0x164, 1 << buffer)
                     found = parse_beacon(data)
                     if found is not None and meta["scan"] and beacon is None:
-                        beacon = (found, meta)
+                        if found[2] == root:
+                            beacon = (found, meta)
+                        else:
+                            self.foreign_beacons += 1
+                            self.log.info("node %d: beacon of node %d follows root %#x, not %#x; skipped",
+                                          node.index, found[0], found[2], root)
 
         # start from it
-        (sender, asn), meta = beacon
+        (sender, asn, _), meta = beacon
         slot_start = (meta["sfd_time"] - self.tmpl.us_ticks * self.tmpl.tx_offset) & NT_MASK
         while True:
             nt = await self.network_time()
@@ -410,10 +420,13 @@ class Host:
         """Answer the TSU's PHASE_ALARM with a relock, as the TSU's guide asks."""
         bit = 1 << TSU_IRQ["PHASE_ALARM"]
         if await self.node.read("IRQ_STATUS") & bit:
+            status = await self.node.read("STATUS")
+            error = await self.node.read("PHASE_ERR")
             await self.node.relock()
             await self.node.write("IRQ_STATUS", bit)
             self.relocks += 1
-            self.log.info("node %d: PHASE_ALARM answered with a relock", self.node.index)
+            self.log.info("node %d: PHASE_ALARM (STATUS %#010x, PHASE_ERR %#010x) answered with a relock",
+                          self.node.index, status, error)
 
     async def collect(self):
         tsch = self.tsch
@@ -445,7 +458,8 @@ class Host:
         tsch, node = self.tsch, self.node
         if self.plan.beacons and EB_DESCRIPTOR not in self.descriptor_frames \
                 and node.current_edge >= self.eb_due and self.started:
-            body = enhanced_beacon(self.plan.index, self.next_dsn())
+            root = await node.read("STATUS") >> 16
+            body = enhanced_beacon(self.plan.index, self.next_dsn(), root)
             await tsch.write_frame(EB_DESCRIPTOR, body)
             await tsch.write(f"DESC{EB_DESCRIPTOR}_QUEUE", queue_word(len(body), NBR_ANY, EB_ASN_OFFSET))
             self.descriptor_frames[EB_DESCRIPTOR] = ("beacon", body)
@@ -542,7 +556,7 @@ def beacons_in_cells(hosts, tmpl, after_edges):
             found = parse_beacon(data)
             if found is None or meta["scan"] or edge < after_edges[host.node.index]:
                 continue
-            sender, asn = found
+            sender, asn, _ = found
             assert meta["asn"] == asn, (f"node {host.node.index}: beacon of node {sender} carries ASN {asn:#x}, "
                                         f"received in slot {meta['asn']:#x}")
             checked += 1
