@@ -237,6 +237,25 @@ async def test_ram_window(dut):
     env.check_clean()
 
 
+# Register writes leave the packet RAM alone
+@cocotb.test(**TIMEOUT)
+async def test_ram_kept_by_register_writes(dut):
+    env = await start_env(dut, seed=18)
+    node = env.nodes[0]
+    rng = random.Random(18)
+    words = [rng.getrandbits(32) for _ in range(RAM_WORDS)]
+    dut._log.info("writing all %d RAM words", RAM_WORDS)
+    for index in range(RAM_WORDS):
+        await node.ram_write(index, words[index])
+    dut._log.info("writing the configuration registers")
+    await configure(node)
+    await node.write("IRQ_STATUS", 0xFFF)
+    dut._log.info("reading the RAM back")
+    for index in range(RAM_WORDS):
+        value = await node.ram_read(index)
+        assert value == words[index], f"RAM word {index}: {value:#x}, expected {words[index]:#x}"
+    env.check_clean()
+
 # Start
 @cocotb.test(**TIMEOUT)
 async def test_run_refused_without_sync(dut):

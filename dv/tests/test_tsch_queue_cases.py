@@ -671,6 +671,100 @@ async def test_secured_frame_acked(dut):
     net.env.check_clean()
 
 
+# A frame from an extended source address gets the 17-byte Enhanced ACK
+@cocotb.test(**TIMEOUT)
+async def test_ext_source_acked(dut):
+    net = await make_net(dut, 39)
+    rng = random.Random(39)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 1, [Link(0, tx=True, neighbor=0)])
+    await node1.set_slotframe(0, 1, [Link(0, rx=True)])
+    source = bytes(rng.getrandbits(8) for _ in range(8))
+    body = data_body(0x78, source, ADDR[1], 45, rng)
+    await queue_frame(node0, 0, body, 0)
+    await net.start(0x740)
+    status = await wait_done(node0, 0)
+    frame = net.frames(0)[0]
+    reception = next(r for r in node1.rx.received if r.frame is frame)
+    rx_sfd = (node1.nt_in_cycle(reception.sfd_edge) - RX_LATENCY) & NT_MASK
+    correction = time_correction(net.tmpl.tx_sfd(net.slot_start(0x740)), rx_sfd, 1)
+    ack = net.frames(1)[0]
+    dut._log.info("ACK of the frame from %s: %s", source.hex(), ack.psdu.hex())
+    assert len(ack.psdu) == 17, f"ACK PHR length {len(ack.psdu)}, expected 17"
+    assert ack.psdu == enhanced_ack(0x78, source, correction)
+    expect_status(status, DONE, OK, 0, correction, "frame from an extended source")
+    meta, data = await node1.read_rx(0)
+    assert data == body and meta["ack"] == 1 and meta["nack"] == 0
+    net.env.check_clean()
+
+
+# An ACK whose valid instant lies past the slot end is not sent, and the next slot still sends
+@cocotb.test(**TIMEOUT)
+async def test_ack_past_slot_end(dut):
+    net = await make_net(dut, 40)
+    rng = random.Random(40)
+    node0, node1 = net.nodes
+    await node0.set_slotframe(0, 2, [Link(0, tx=True, neighbor=0), Link(1, rx=True)])
+    await node1.set_slotframe(0, 2, [Link(0, rx=True), Link(1, tx=True, neighbor=0)])
+    await node1.write("TS_TX_ACK_DELAY", net.tmpl.length)
+    bodies = [data_body(0x80 + n, ADDR[n], ADDR[1 - n], 40, rng) for n in range(2)]
+    await queue_frame(node0, 0, bodies[0], 0)
+    await queue_frame(node1, 0, bodies[1], 0)
+    start_asn = 0x780
+    await net.start(start_asn)
+
+    # slot start_asn: the frame of node 0 is kept, its ACK is cut by the slot end
+    await net.wait_slot(start_asn + 1)
+    assert await node1.irq_status() & irq_mask("SLOT_CUT"), "SLOT_CUT not raised for the cut ACK"
+    meta, data = await node1.read_rx(0)
+    assert data == bodies[0] and meta["ack"] == 1, f"buffer 0: {meta}"
+
+    # slot start_asn + 1: the frame of node 1 goes and is acknowledged
+    status = await wait_done(node1, 0)
+    expect_status(status, DONE, OK, 0, what="frame in the slot after the cut ACK")
+    sent = net.frames(1, DATA)
+    assert [(net.frame_asn(f), f.psdu[:-2]) for f in sent] == [(start_asn + 1, bodies[1])]
+    first = net.frames(0, DATA)[0]
+    assert net.frame_asn(first) == start_asn
+    assert all(net.frame_asn(f) != start_asn for f in net.frames(1, ACK)), "ACK sent after its slot end"
+    net.env.check_clean()
+
+
+# A time step during the CCA of a frame: the busy CCA ends the frame, which goes after a restart
+@cocotb.test(**TIMEOUT)
+async def test_step_during_cca(dut):
+    net = await make_net(dut, 41, nodes=1, csma=csma_word(1, 3, 3))
+    node = net.nodes[0]
+    await node.set_slotframe(0, 1, [Link(0, tx=True, shared=True)])
+    await node.write("CCA_EN", 1)
+    node.radio.busy_next(1)
+    body = data_body(0x61, ADDR[0], ADDR[1], 30, random.Random(41), ar=False)
+    await queue_frame(node, 0, body, 2)
+    await net.start(0x140)
+
+    # step the network time after valid rose and before the CCA decision
+    while not node.radio.attempts:
+        await node.cycles(1)
+    attempt = node.radio.attempts[0]
+    assert attempt.cca and attempt.busy, "the first attempt is not a busy CCA"
+    node.step(5000)
+    dut._log.info("time step in the CCA of the attempt that rose at edge %d", attempt.rise_edge)
+    await node.cycles(node.radio.cca_time + 20)
+    assert attempt.abort_edge is not None, "no cca_abort"
+    assert await node.irq_status() & irq_mask("TIME_LOST"), "TIME_LOST not raised"
+    await node.cycles(200)
+    assert await node.read("STATUS") & 3 == 0, "schedule still running after the time step"
+    assert not net.env.air.frames, "a frame went on air"
+
+    # restart: the frame goes in a later slot
+    node.values["CTRL"] &= ~1
+    await net.start(0x180)
+    status = await wait_done(node, 0)
+    expect_status(status, DONE, OK, 1, what="frame after the busy CCA")
+    assert [f.psdu[:-2] for f in net.frames(0)] == [body]
+    net.env.check_clean()
+
+
 # Planned frames that do not go: stop, time step and sync loss after the prefetch
 @cocotb.test(**TIMEOUT)
 async def test_not_sent_paths(dut):
