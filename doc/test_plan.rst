@@ -739,8 +739,9 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests find deliberate faults.
-``dv/mutants/mutants.csv`` holds 30 one-line faults in the RTL, half of them
-in control logic. Each row gives the line, its old and new text, and the
+``dv/mutants/mutants.csv`` holds 30 one-line faults in the TSU's RTL and 30
+in the TSCH's, half of each in control logic. Each block is drawn on its
+own seed, so a draw for one leaves the other's rows alone. Each row gives the line, its old and new text, and the
 test that must catch the fault. Every fault is applied to a copy of ``rtl/``
 under ``build/mutants`` and run against its own test, so the product RTL is
 never changed. A fault is killed when its test fails, and a stop by the
@@ -801,6 +802,31 @@ M34 sets the reset value of the stamp unit's found flag to one, which the
 unit's port does show in the first cycle after reset. Its proof therefore
 masks the flag with the sync valid flag, because cty_flood reads it only
 under ``sync_in``, which requires valid.
+
+The TSCH rows M40 to M69 were drawn from the committed RTL and first run
+on three workers, which took 13 minutes. Four rows that their first tests
+missed are now killed by new directed tests: M46 by test_step_during_cca,
+M62 by test_ack_past_slot_end, M65 by test_ext_source_acked and M68 by
+test_ram_kept_by_register_writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+   * - killed
+     - 26
+   * - survivors
+     - 4: M41 (reset value in cty_tsch_slot), M43 and M59 (cty_tsch_sched
+       while the schedule is not live) and M52 (read enable of
+       cty_tsch_ram)
+
+The four survivors change values that no TSCH test has shown at a port.
+A miter of cty_tsch_sched alone fails for M43, because the cell output
+differs in a prefetch cycle after a restart, so it is not yet known to be
+equivalent. M52 lets the RAM load its read register in cycles that no
+requester samples, and a proof must hold the 16-Kbit array, which has not
+been done.
 
 Model checking
 --------------
@@ -1806,7 +1832,8 @@ Not covered yet
 * Line, branch and cover-point coverage. ``scripts/coverage.py`` counts the
   files of ``rtl/cty_tsu.f`` only, and the TSCH checkers hold no cover
   statements.
-* Formal proofs, mutants and a gate-level test of cty_tsch.
+* Formal proofs and a gate-level test of cty_tsch, and a kill or proof of
+  the mutant rows M41, M43, M52 and M59.
 * cty_tsch_seq, cty_tsch_tx, cty_tsch_mem and cty_tsch_regs have no bench
   of their own and are tested at the top level only. No test checks the
   cycle of the sequencer's outcomes against the rules of "Outcomes".

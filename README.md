@@ -109,7 +109,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | pulse outputs of root and follower, exact and noisy | within one tick (12.5 ns) | 0.43 ns, 12.9 ns (known issue) | `make test` (test_single_hop_accuracy) |
 | line and branch coverage of the RTL | at least 90% each | 100% of lines (423) and of branches (382), every cover point hit | `make coverage` |
 | formal proofs | every proof passes | 5 of 5, unbounded (k-induction or PDR) | `make formal` |
-| mutants | every one killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor | `make mutants` |
+| mutants | every one killed, proved equivalent, or at most two waived | TSU: 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor. TSCH: 26 killed, 4 survivors (known issue) | `make mutants` |
 | register-group views | equal | equal over three seeds of 20,000 cycles | `make gates` |
 | layout, whole block, 80 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 19,756 cells (33,705 with fill and taps), 53.4% utilization, 0 DRC violations, 0 unrouted nets, 0 antenna violations; setup slack +1.214 ns (slow) and +4.519 ns (fast), hold slack +0.185 ns (slow) and +0.101 ns (fast) | `make pnr` |
 | synthesized netlist in Icarus, started from X | control outputs known after reset, relayed time within 15 ns | 2 of 2 pass, no X at any output or register, relayed time 0.026 ns off | `make gatesim` |
@@ -140,4 +140,5 @@ port). It took about 90 minutes on 8 cores of a loaded machine.
 | The air model counts a relay under the root's restart count at the moment the relay ends. | A relay of an old sequence that ends just after the root's reset would count under the new run. The root restart test avoids that case and checks that it does. |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
 | The Murphi message model is checked at two syncs per run with one frame in flight per receiver. | With three syncs it passed 16 million states in four minutes without finishing. |
+| Four TSCH mutant rows survive (M41, M43, M52, M59), so `make mutants` fails. | No test kills them and no proof of equivalence has passed yet. The test plan says what was tried. |
 | `make model` is outside CI. | The Murphi models take about 2.5 minutes and need rumur. |
