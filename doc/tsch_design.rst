@@ -648,26 +648,35 @@ accepted for a FREE descriptor with LENGTH from 1 to 125, NEIGHBOR 0 to 7 or
 ``txq_regs_desc_refused`` otherwise. An ASN_OFFSET of 1 or 2 is refused
 because the ASN would replace the frame control or the DSN.
 
-In P the eligible heads are those that the cell serves (its own neighbor,
-or every queue for a cell to 15), and on a shared cell only those whose
-window is 0. The oldest eligible head is locked at the end of P. A TSU frame
-whose window is 0 takes a SYNC TX cell instead, and then no descriptor is
-locked.
+Each descriptor keeps its state, result and retry count in three small
+gated groups. A QUEUE needs FREE, a FREE needs QUEUED or DONE without a lock
+in the same cycle, a lock needs QUEUED and an outcome needs LOCKED, so at
+most one of them meets a descriptor in a cycle and each group loads its new
+value without a hold path.
+
+In P the eligible heads are those that the cell serves (a head whose
+neighbor index equals the cell's, or every head for a cell to 15), and on a
+shared cell only those whose queue's window is 0. The oldest eligible head
+is locked at the end of P. A TSU frame whose window is 0 takes a SYNC TX
+cell instead, and then no descriptor is locked.
 
 Backoff and LFSR
 ~~~~~~~~~~~~~~~~
 
 Each queue keeps BE (three bits, since values above 7 act as 7) and its
-window (seven bits) in one gated group. The group loads, in this order of
+window (seven bits) in two gated groups. They load, in this order of
 priority, the reset values on a neighbor write, MIN_BE and 0 after SENT or
 ACK_OK, the raised BE and a fresh draw after a failure on a shared cell, and
-the window minus one in the countdown of P. The scheduler names the queues
-to count down in ``sched_txq_cell.countdown``, from every candidate of the
-next slot with the TX and SHARED options, whichever cell it chooses. A named
-queue counts down when it has a QUEUED descriptor and a nonzero window at the
-start of P, so a LOCKED head alone keeps its window. The countdown needs one
-decrementer per queue, because a shared link to 15 counts down every queue
-at once, and a queue named by two candidates counts down once.
+the window minus one in the countdown of P. The countdown loads only the
+window group, so BE needs no hold path, and the window's value is an AND-OR
+of the draw and the decrement, with 0 for a reset. The scheduler names the
+queues to count down in ``sched_txq_cell.countdown``, from every candidate
+of the next slot with the TX and SHARED options, whichever cell it chooses.
+A named queue counts down when it has a QUEUED descriptor and a nonzero
+window at the start of P, so a LOCKED head alone keeps its window. The
+countdown needs one decrementer per queue, because a shared link to 15
+counts down every queue at once, and a queue named by two candidates counts
+down once.
 
 The LFSR can take two steps in one cycle: the first for an outcome draw and
 the second for a TSU offer. A draw masks the low seven bits of the new state
@@ -695,9 +704,13 @@ Duplicate test
 ~~~~~~~~~~~~~~
 
 The answer is combinational: eight 16-bit key comparators over the valid
-entries, the lowest matching index, and the DSN comparison of that entry.
-It uses the entries as they are at the start of the cycle, so a neighbor
-write or a record write in the same cycle is not seen.
+entries, the lowest matching index, and a DSN comparison per entry of
+which the lowest match's is taken. It uses the entries as they are at the
+start of the cycle, so a neighbor write or a record write in the same cycle
+is not seen. The comparators are the largest logic of the unit, but a
+serial search cannot serve the RX parser, which reads the answer in the
+cycle after a frame's last byte and may get that byte two cycles after the
+source address.
 
 Latencies
 ~~~~~~~~~
@@ -734,12 +747,15 @@ scheduler derives from it in P does not loop back through the unit.
 Area
 ~~~~
 
-Synthesis gives 2,848 cells, of which 509 are flops and 36 clock gates,
-with 2.9 ns of setup slack at the slow corner. The neighbor keys (128
-flops), the backoff groups (90), the descriptor fields (72), the DSN
-records (64) and the time corrections (48) are the largest groups. Of the
-logic, the nine window decrementers and their load selection take about
-220 cells, the lock choice about 140 and the outcome draw about 130.
+Synthesized alone, the unit takes 2,551 cells with 509 flops and 57 clock
+gates, and 3.2 ns of setup slack at the slow corner. The flops hold state
+that the registers show: the neighbor keys (128 flops), the backoff groups
+(90), the descriptor fields (72), the DSN records (64) and the time
+corrections (48) are the largest groups. Of the logic, the duplicate test
+takes about 300 cells, most of them in the eight key comparators, and the
+outcome draw with the backoff loads about 250. About 45 cells are buffers
+on constant outputs (the unused fields of NBR_ANY and the countdowns that
+the plan leaves out), which the block does not have.
 
 cty_tsch_slot
 -------------

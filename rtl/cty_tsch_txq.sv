@@ -50,7 +50,6 @@ module cty_tsch_txq
   localparam int unsigned PAIRS = NUM_DESC * (NUM_DESC - 1) / 2;
   localparam int unsigned EXP_W = $clog2(WINDOW_W + 1);
   localparam int unsigned FIELDS_W = NBR_W + 2 * PHR_LEN_W;
-  localparam int unsigned BACKOFF_W = EXP_W + WINDOW_W;
   localparam int unsigned TSU_COUNT_W = WINDOW_W + HOLD_W;
   localparam int unsigned ASN_FIELD_BYTES = 5;
   // Bytes 0 to 2 hold the frame control and the DSN, which the ASN must not replace
@@ -58,7 +57,6 @@ module cty_tsch_txq
   localparam logic [EXP_W-1:0] EXP_MAX = EXP_W'(WINDOW_W);
   localparam logic [LFSR_W-1:0] LFSR_RESET = 16'hACE1;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
-  localparam logic [BACKOFF_W-1:0] BACKOFF_RESET = {EXP_W'(1), WINDOW_W'(0)};
   localparam logic [RETRY_W-1:0] RETRY_MAX = '1;
   localparam logic [HOLD_W-1:0] HOLD_MAX = '1;
 
@@ -119,8 +117,15 @@ module cty_tsch_txq
   logic                            record_q      [ NUM_NBR];
   logic         [       DSN_W-1:0] dsn_q         [ NUM_NBR];
   backoff_t                        backoff_q     [  QUEUES];
-  backoff_t                        backoff_d     [  QUEUES];
   logic         [      QUEUES-1:0] backoff_en;
+
+  // Duplicate test
+  (* keep *)
+  logic         [SHORT_ADDR_W-1:0] key_same      [ NUM_NBR];
+  (* keep *)
+  logic         [       DSN_W-1:0] dsn_same      [ NUM_NBR];
+  (* keep *)
+  logic         [     NUM_NBR-1:0] key_match;
 
   // Plan, LFSR and TSU frame
   plan_t                           plan_d;
@@ -156,7 +161,6 @@ module cty_tsch_txq
   logic                            tx_cell;
   logic                            sync_cell;
   logic                            tsu_grant;
-  queue_mask_t                     served;
   logic         [    NUM_DESC-1:0] eligible;
   logic         [    NUM_DESC-1:0] lock;
   logic         [  DESC_IDX_W-1:0] lock_index;
@@ -236,12 +240,10 @@ module cty_tsch_txq
     tx_cell   = prefetch && sched_txq_cell.valid && sched_txq_cell.tx;
     sync_cell = tx_cell && sched_txq_cell.sync;
     tsu_grant = sync_cell && tsu_eligible;
-    if (sched_txq_cell.neighbor == NBR_ANY) served = '1;
-    else served = queue_mask_t'(1) << sched_txq_cell.neighbor[NBR_W-2:0];
-
     for (int d = 0; d < NUM_DESC; d++) begin
       eligible[d] = offered[d] &&
-          ((desc_queue[d] & served & (sched_txq_cell.shared ? window_zero : '1)) != '0);
+          ((sched_txq_cell.neighbor == NBR_ANY) || (sched_txq_cell.neighbor == fields_q[d].neighbor)) &&
+          (!sched_txq_cell.shared || ((desc_queue[d] & window_zero) != '0));
     end
     lock_index = '0;
     for (int d = 0; d < NUM_DESC; d++) begin
@@ -295,7 +297,7 @@ module cty_tsch_txq
         (!command.neighbor[NBR_W-1] || (command.neighbor == NBR_ANY)) &&
         ((command.asn_offset == '0) ||
          ((command.asn_offset >= PHR_LEN_W'(ASN_OFFSET_MIN)) &&
-          (({1'b0, command.asn_offset} + (PHR_LEN_W + 1)'(ASN_FIELD_BYTES)) <=
+          (({1'b0, command.asn_offset} + (PHR_LEN_W + 1)'(ASN_FIELD_BYTES - 1)) <
            {1'b0, command.length})));
     queue_accept = command.queue && (state == DESC_FREE) && fields_ok;
     queue_refused = command.queue && !queue_accept;
@@ -331,39 +333,63 @@ module cty_tsch_txq
   end
 
   for (genvar d = 0; d < NUM_DESC; d++) begin : g_desc
-    logic command_here;
-    logic out_here;
+    logic                       command_here;
+    logic                       out_here;
+    logic                       queue_here;
+    desc_result_e               result_d;
+    logic         [RETRY_W-1:0] retries_d;
+    logic         [        1:0] state_bits;
+    logic         [        1:0] result_bits;
 
     assign command_here = regs_txq_desc_cmd.desc == DESC_IDX_W'(d);
     assign out_here = out_apply && (out_desc == DESC_IDX_W'(d));
 
     // Step the descriptor state
+    // QUEUE needs FREE, FREE needs QUEUED or DONE without a lock, a lock needs
+    // QUEUED and an outcome LOCKED, so at most one of them meets a descriptor.
     always_comb begin
-      state_d[d] = state_q[d];
-      if (queue_accept && command_here) state_d[d] = DESC_QUEUED;
-      if (free_accept && command_here) state_d[d] = DESC_FREE;
-      if (lock[d]) state_d[d] = DESC_LOCKED;
-      if (out_here) state_d[d] = (out_success || out_last) ? DESC_DONE : DESC_QUEUED;
+      queue_here = queue_accept && command_here;
+      state_d[d] = desc_state_e'({
+        lock[d] || (out_here && (out_success || out_last)), queue_here || out_here
+      });
+      result_d = queue_here ? RESULT_OK :
+          ((seq_txq_outcome.kind == OUTCOME_CCA_BUSY) ? RESULT_CCA_FAIL : RESULT_NO_ACK);
+      retries_d = out_retries & {RETRY_W{!queue_here}};
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_q[d]   <= DESC_FREE;
-        result_q[d]  <= RESULT_OK;
-        retries_q[d] <= '0;
-      end else begin
-        state_q[d] <= state_d[d];
-        if (queue_accept && command_here) begin
-          result_q[d]  <= RESULT_OK;
-          retries_q[d] <= '0;
-        end else if (out_here) begin
-          retries_q[d] <= out_retries;
-          if (out_last)
-            result_q[d] <= (seq_txq_outcome.kind == OUTCOME_CCA_BUSY) ?
-                RESULT_CCA_FAIL : RESULT_NO_ACK;
-        end
-      end
-    end
+    cty_gated_reg #(
+        .WIDTH($bits(desc_state_e))
+    ) u_state (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (queue_here || (free_accept && command_here) || lock[d] || out_here),
+        .d    (state_d[d]),
+        .q    (state_bits)
+    );
+
+    assign state_q[d] = desc_state_e'(state_bits);
+
+    cty_gated_reg #(
+        .WIDTH($bits(desc_result_e))
+    ) u_result (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (queue_here || (out_here && out_last)),
+        .d    (result_d),
+        .q    (result_bits)
+    );
+
+    assign result_q[d] = desc_result_e'(result_bits);
+
+    cty_gated_reg #(
+        .WIDTH(RETRY_W)
+    ) u_retries (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (queue_here || out_here),
+        .d    (retries_d),
+        .q    (retries_q[d])
+    );
 
     // Keep the fields of the last accepted QUEUE
     cty_gated_reg #(
@@ -371,7 +397,7 @@ module cty_tsch_txq
     ) u_fields (
         .clk(clk),
         .rst_n(rst_n),
-        .en(queue_accept && command_here),
+        .en(queue_here),
         .d({regs_txq_desc_cmd.neighbor, regs_txq_desc_cmd.length, regs_txq_desc_cmd.asn_offset}),
         .q(fields_q[d])
     );
@@ -382,8 +408,8 @@ module cty_tsch_txq
     ) u_corr (
         .clk(clk),
         .rst_n(rst_n),
-        .en   ((queue_accept && command_here) || (out_here && (seq_txq_outcome.kind == OUTCOME_ACK_OK))),
-        .d((queue_accept && command_here) ? '0 : seq_txq_outcome.corr),
+        .en   (queue_here || (out_here && (seq_txq_outcome.kind == OUTCOME_ACK_OK))),
+        .d(seq_txq_outcome.corr & {CORR_US_W{!queue_here}}),
         .q(corr_q[d])
     );
 
@@ -451,37 +477,47 @@ module cty_tsch_txq
 
   // Update the backoff of every queue
   // A neighbor write wins over an outcome, and an outcome over the countdown.
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      logic write;
-      write = regs_txq_nbr_cmd.write && (q < NUM_NBR) &&
-          (regs_txq_nbr_cmd.index == (NBR_W - 1)'(q));
-      backoff_d[q] = backoff_q[q];
-      backoff_en[q] = 1'b1;
-      if (write || (out_apply && out_success && out_queue[q])) begin
-        backoff_d[q].be = min_be;
-        backoff_d[q].window = '0;
-      end else if (out_draw && out_queue[q]) begin
-        backoff_d[q].be = out_be;
-        backoff_d[q].window = out_window;
-      end else if (countdown[q]) begin
-        backoff_d[q].window = backoff_q[q].window - 1'b1;
-      end else begin
-        backoff_en[q] = 1'b0;
-      end
-    end
-  end
-
+  // The exponent and the window are separate groups, so that a countdown
+  // leaves the exponent without a hold multiplexer.
   for (genvar q = 0; q < QUEUES; q++) begin : g_backoff
+    logic    write;
+    logic    reset;
+    logic    draw;
+    logic    step;
+    exp_t    be_d;
+    window_t window_d;
+
+    always_comb begin
+      write = (q < NUM_NBR) && regs_txq_nbr_cmd.write &&
+          (regs_txq_nbr_cmd.index == (NBR_W - 1)'(q));
+      reset = write || (out_apply && out_success && out_queue[q]);
+      draw = !write && out_draw && out_queue[q];
+      step = !reset && !draw;
+      backoff_en[q] = reset || draw || countdown[q];
+      be_d = draw ? out_be : min_be;
+      window_d = (out_window & {WINDOW_W{draw}}) |
+          ((backoff_q[q].window - 1'b1) & {WINDOW_W{step}});
+    end
+
     cty_gated_reg #(
-        .WIDTH(BACKOFF_W),
-        .RESET(BACKOFF_RESET)
-    ) u_backoff (
+        .WIDTH(EXP_W),
+        .RESET(EXP_W'(1))
+    ) u_be (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (reset || draw),
+        .d    (be_d),
+        .q    (backoff_q[q].be)
+    );
+
+    cty_gated_reg #(
+        .WIDTH(WINDOW_W)
+    ) u_window (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (backoff_en[q]),
-        .d    (backoff_d[q]),
-        .q    (backoff_q[q])
+        .d    (window_d),
+        .q    (backoff_q[q].window)
     );
   end
 
@@ -541,15 +577,33 @@ module cty_tsch_txq
       };
 
   // Answer the duplicate test
-  // The lowest index wins when several valid entries hold the key.
+  // The lowest index wins when several valid entries hold the key. The bit
+  // equalities and the key matches are kept as nets, so that synthesis maps
+  // each equality to one XNOR cell; the area mapper otherwise spreads them
+  // over twice the cells.
+  for (genvar n = 0; n < NUM_NBR; n++) begin : g_same
+    assign key_same[n]  = key_q[n] ~^ rx_txq_dup_query.key;
+    assign dsn_same[n]  = dsn_q[n] ~^ rx_txq_dup_query.dsn;
+    assign key_match[n] = valid_q[n] && (&key_same[n]);
+  end
+
   always_comb begin
-    txq_rx_dup_answer = '0;
-    for (int n = NUM_NBR - 1; n >= 0; n--) begin
-      if (valid_q[n] && (key_q[n] == rx_txq_dup_query.key)) begin
-        txq_rx_dup_answer.known = 1'b1;
-        txq_rx_dup_answer.index = (NBR_W - 1)'(n);
-        txq_rx_dup_answer.duplicate = record_q[n] && (dsn_q[n] == rx_txq_dup_query.dsn);
-      end
+    logic [NUM_NBR-1:0] match;
+    logic [NUM_NBR-1:0] first;
+    logic [NUM_NBR-1:0] same_dsn;
+    logic               earlier;
+    earlier = 1'b0;
+    for (int n = 0; n < NUM_NBR; n++) begin
+      match[n] = key_match[n];
+      same_dsn[n] = record_q[n] && (&dsn_same[n]);
+      first[n] = match[n] && !earlier;
+      earlier = earlier || match[n];
+    end
+    txq_rx_dup_answer.known = match != '0;
+    txq_rx_dup_answer.duplicate = (first & same_dsn) != '0;
+    txq_rx_dup_answer.index = '0;
+    for (int n = 0; n < NUM_NBR; n++) begin
+      if (first[n]) txq_rx_dup_answer.index = txq_rx_dup_answer.index | (NBR_W - 1)'(n);
     end
   end
 
