@@ -827,8 +827,9 @@ Modulo
 ~~~~~~
 
 The scheduler's moduli use a restoring remainder of their own, so they never
-wait for the adder. A request latches the 40-bit dividend and the 16-bit
-divisor, and one quotient bit is formed per cycle over 40 cycles. A new
+wait for the adder. A request latches the unit's own ASN, or that ASN + 1
+from the ASN incrementer when the request asks for the next slot, and the
+16-bit divisor. One quotient bit is formed per cycle over 40 cycles. A new
 request restarts the computation.
 
 Modes and strobes
@@ -913,8 +914,10 @@ the list. Link reads go through ``sched_mem_req``. A read is held until it is
 granted, the next one is raised no earlier than the fourth cycle after the
 grant, and the word is registered in the cycle after the grant and checked
 in the cycle after that, because the RAM's output arrives late in the cycle.
-After a slotframe's walk its counter increments, and at the wrap to 0 the
-pointer returns to the head.
+Every read is at the pointer as it stands after the cycle that raises it, so
+the read address needs no selection of its own. After a slotframe's walk its
+counter increments, on one incrementer shared by both slotframes, and at the
+wrap to 0 the pointer returns to the head.
 
 Every link read is checked: an offset at or above the size, a channel offset
 at or above L, or a neighbor index from 8 to 14 is an error. A link that is
@@ -935,8 +938,9 @@ Start index
 ~~~~~~~~~~~
 
 When a slotframe starts, with counter c0, link count n and START_INDEX i
-(six bits, 0 to 32), the walk first reads link i − 1 when i is above 0, and
-then walks from pointer i. The rules are:
+(six bits, 0 to 32), the walk first sets the pointer to i − 1 and reads that
+link when i is above 0, and then steps the pointer to i and walks from
+there. The rules are:
 
 .. list-table::
    :header-rows: 1
@@ -961,14 +965,15 @@ Changes and moduli
 
 The start and every change use the same records, one per slotframe and one
 for L. A record holds the slots left until its target slot, the remainder of
-its modulo and the enable that it asks for. The moduli of the records run one
-at a time on the slot clock, sf0 first, on the ASN of the cycle in which they
-are requested, and the remainder is then incremented once per slot left, so
-it is the counter of the target slot. The first cycle of a walk applies the
-records whose target is the slot walked: the slotframe takes its counter,
-enable and size, and restarts at START_INDEX, and L and the hopping index
-are replaced. A walk waits while a record of its own slot is still being
-computed.
+its modulo and the enable that it asks for. The moduli of the records run
+one at a time on the slot clock, sf0 first. At the start a modulo is taken
+of the ASN of the request cycle, which is START_ASN. A change waits for the
+slot before its target and then asks the slot clock for the modulo of the
+next ASN, so that the remainder is the counter of the target slot without an
+adjustment. The first cycle of a walk applies the records whose target is
+the slot walked: the slotframe takes its counter, enable and size, and
+restarts at START_INDEX, and L and the hopping index are replaced. A walk
+waits while a record of its own slot is still being computed.
 
 At the start the records target START_ASN, and the first walk runs when
 their moduli are done. ``sched_slot_ready`` rises at the end of that walk,
@@ -1011,9 +1016,12 @@ SYNC options, and it counts down the window of a waiting TSU frame.
 Area
 ~~~~
 
-Synthesized alone, the unit takes 2,520 cells with 277 flops and 13 clock
-gates. The counters, sizes and pending remainders of the two slotframes (96
-flops), the candidates and the registered link word are the largest groups.
+Synthesized alone, the unit takes 2,179 cells with 258 flops and 12 clock
+gates, and 2.5 ns of setup slack at the slow corner. The counters, sizes and
+pending remainders of the two slotframes (96 flops), the candidates and the
+registered link word are the largest groups. About 35 cells are buffers on
+the constant write and data fields of the link read port, which the block
+does not have.
 
 Unit tests
 ~~~~~~~~~~

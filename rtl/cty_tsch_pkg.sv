@@ -176,10 +176,11 @@ package cty_tsch_pkg;
     lead_select_e         lead;
   } instant_req_t;
 
-  // Serial modulo request and answer
+  // Serial modulo request and answer, for the ASN of the request cycle or,
+  // with next, for that ASN + 1
   typedef struct packed {
     logic                 valid;
-    asn_t                 dividend;
+    logic                 next;
     logic [SF_SIZE_W-1:0] divisor;
   } mod_req_t;
 

@@ -11,8 +11,9 @@ module cty_tsch_sched
     input sched_cmd_t regs_sched_cmd,
 
     // Slot clock
-    // The slot start time and the time loss strobe are not needed here,
-    // because the stop strobe and the state cover them.
+    // The ASN, the slot start time and the time loss strobe are not needed
+    // here: the slot clock divides its own ASN, and the stop strobe and the
+    // state cover the rest.
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_state_t  slot_all_state,
     input  slot_events_t slot_all_events,
@@ -80,12 +81,6 @@ module cty_tsch_sched
     WALK_DRAIN
   } walk_e;
 
-  typedef enum logic [1:0] {
-    MOD_IDLE,
-    MOD_WAIT,
-    MOD_ADJUST
-  } mod_e;
-
   // Increment a counter that wraps at its modulus
   function automatic count_t wrap_increment(count_t value, count_t modulus);
     count_t next;
@@ -136,17 +131,13 @@ module cty_tsch_sched
   logic      [     HOP_IDX_W-1:0]               hop_result_q;
 
   // Modulo requests
-  mod_e                                         mod_q;
-  mod_e                                         mod_d;
+  logic                                         mod_wait_q;
   logic      [      SOURCE_W-1:0]               mod_source_q;
   logic      [      SOURCE_W-1:0]               mod_pick;
-  logic      [        LEFT_W-1:0]               mod_adjust_q;
-  count_t                                       mod_value_q;
-  count_t                                       mod_value_d;
+  logic      [   NUM_SOURCES-1:0]               due;
   count_t                                       mod_modulus;
   logic                                         mod_issue;
   logic                                         mod_store;
-  logic                                         mod_value_en;
 
   // Walk
   walk_e                                        walk_q;
@@ -179,6 +170,7 @@ module cty_tsch_sched
   index_t                                       ptr;
   index_t                                       ptr_next;
   count_t                                       count;
+  count_t                                       count_next;
   count_t                                       size;
   logic                                         frame_bad;
   // The reserved bits of a link are ignored
@@ -215,82 +207,42 @@ module cty_tsch_sched
     apply_left = setup_q ? '0 : LEFT_W'(1);
     blocked = 1'b0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      in_flight[s] = (mod_q != MOD_IDLE) && (mod_source_q == SOURCE_W'(s));
+      in_flight[s] = mod_wait_q && (mod_source_q == SOURCE_W'(s));
       if ((want_q[s] || in_flight[s]) && (left_q[s] <= apply_left)) blocked = 1'b1;
       apply[s] = (walk_q == WALK_APPLY) && have_q[s] && (left_q[s] <= apply_left);
     end
   end
 
   // Run the moduli one at a time
+  // A change is divided in the slot before the one at which it takes effect,
+  // for the ASN of the next slot, which the slot clock forms from its own,
+  // so that the remainder is the counter of the target slot. The source is
+  // picked while idle and issued from the next cycle on, so that one
+  // multiplexer gives the divisor.
   always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) due[s] = want_q[s] && (left_q[s] <= LEFT_W'(1));
     mod_pick = '0;
-    for (int s = NUM_SOURCES - 1; s >= 0; s--) if (want_q[s]) mod_pick = SOURCE_W'(s);
+    for (int s = NUM_SOURCES - 1; s >= 0; s--) if (due[s]) mod_pick = SOURCE_W'(s);
     if (mod_source_q == SOURCE_W'(HOP_SOURCE)) mod_modulus = count_t'(regs_sched_cfg.hop_len);
     else mod_modulus = regs_sched_cfg.slotframe[mod_source_q[SF_W-1:0]].size;
 
-    mod_d = mod_q;
-    mod_issue = 1'b0;
-    mod_store = 1'b0;
-    mod_value_en = 1'b0;
-    mod_value_d = slot_sched_mod.remainder;
-    case (mod_q)
-      MOD_IDLE: begin
-        if (live && (|want_q)) begin
-          mod_issue = 1'b1;
-          mod_d = MOD_WAIT;
-        end
-      end
-      MOD_WAIT: begin
-        if (slot_sched_mod.valid) begin
-          mod_value_en = 1'b1;
-          mod_d = MOD_ADJUST;
-        end
-      end
-      MOD_ADJUST: begin
-        if (mod_adjust_q != '0) begin
-          mod_value_en = 1'b1;
-          mod_value_d  = wrap_increment(mod_value_q, mod_modulus);
-        end else begin
-          mod_store = 1'b1;
-          mod_d = MOD_IDLE;
-        end
-      end
-      default: mod_d = MOD_IDLE;
-    endcase
-    if (!live) mod_d = MOD_IDLE;
+    mod_issue = live && !mod_wait_q && due[mod_source_q];
+    mod_store = live && mod_wait_q && slot_sched_mod.valid;
 
     sched_slot_mod.valid = mod_issue;
-    sched_slot_mod.dividend = slot_all_state.asn;
-    if (mod_pick == SOURCE_W'(HOP_SOURCE))
-      sched_slot_mod.divisor = count_t'(regs_sched_cfg.hop_len);
-    else sched_slot_mod.divisor = regs_sched_cfg.slotframe[mod_pick[SF_W-1:0]].size;
+    sched_slot_mod.next = left_q[mod_source_q] != '0;
+    sched_slot_mod.divisor = mod_modulus;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mod_q        <= MOD_IDLE;
+      mod_wait_q   <= 1'b0;
       mod_source_q <= '0;
-      mod_adjust_q <= '0;
     end else begin
-      mod_q <= mod_d;
-      if (mod_issue) begin
-        mod_source_q <= mod_pick;
-        mod_adjust_q <= left_q[mod_pick];
-      end else if ((mod_q == MOD_ADJUST) && (mod_adjust_q != '0)) begin
-        mod_adjust_q <= mod_adjust_q - 1'b1;
-      end
+      mod_wait_q <= live && (mod_issue || (mod_wait_q && !slot_sched_mod.valid));
+      if (!mod_wait_q && !mod_issue) mod_source_q <= mod_pick;
     end
   end
-
-  cty_gated_reg #(
-      .WIDTH(SF_SIZE_W)
-  ) u_mod_value (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (mod_value_en),
-      .d    (mod_value_d),
-      .q    (mod_value_q)
-  );
 
   // Keep the change records
   // A record counts down the slot starts to the slot at which it takes
@@ -315,7 +267,7 @@ module cty_tsch_sched
           have_q[s] <= 1'b0;
           left_q[s] <= LEFT_CHANGE;
         end else begin
-          if (mod_issue && (mod_pick == SOURCE_W'(s))) want_q[s] <= 1'b0;
+          if (mod_issue && (mod_source_q == SOURCE_W'(s))) want_q[s] <= 1'b0;
           if (mod_store && (mod_source_q == SOURCE_W'(s)) && !want_q[s]) have_q[s] <= 1'b1;
           else if (apply[s]) have_q[s] <= 1'b0;
           if (slot_strobe && (left_q[s] != '0)) left_q[s] <= left_q[s] - 1'b1;
@@ -332,7 +284,7 @@ module cty_tsch_sched
         .clk  (clk),
         .rst_n(rst_n),
         .en   (mod_store && (mod_source_q == SOURCE_W'(sf))),
-        .d    (mod_value_q),
+        .d    (slot_sched_mod.remainder),
         .q    (result_q[sf])
     );
   end
@@ -340,7 +292,7 @@ module cty_tsch_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hop_result_q <= '0;
     else if (mod_store && (mod_source_q == SOURCE_W'(HOP_SOURCE)))
-      hop_result_q <= mod_value_q[HOP_IDX_W-1:0];
+      hop_result_q <= slot_sched_mod.remainder[HOP_IDX_W-1:0];
   end
 
   // Time the walk of the next slot
@@ -379,6 +331,7 @@ module cty_tsch_sched
     ptr_next = ptr + 1'b1;
     count = count_q[sf_q];
     size = size_q[sf_q];
+    count_next = wrap_increment(count, size);
     frame_bad = (hop_len_q == '0) || (hop_len_q > HOP_LEN_MAX) || (size == '0) ||
         (link_count > COUNT_MAX) || (restart_q[sf_q] && (start_index > link_count));
 
@@ -405,7 +358,6 @@ module cty_tsch_sched
     before_d = before_q;
     ncand_d = ncand_q;
     read_load = 1'b0;
-    read_addr_d = {LINK_REGION[RAM_ADDR_W-1:RAM_ADDR_W-2], sf_q, bank_q[sf_q], ptr[LINK_IDX_W-1:0]};
     request = 1'b0;
     walk_start = 1'b0;
     walk_end = 1'b0;
@@ -444,13 +396,15 @@ module cty_tsch_sched
             if (link_count != '0) begin
               before_d = 1'b0;
               read_load = 1'b1;
-              read_addr_d[LINK_IDX_W-1:0] = '0;
               walk_d = WALK_READ;
             end
           end else if (restart_q[sf_q]) begin
+            // Read the link before the start index from the pointer, which
+            // then steps to the start index
             before_d = 1'b1;
+            ptr_en = 1'b1;
+            ptr_d = start_index - 1'b1;
             read_load = 1'b1;
-            read_addr_d[LINK_IDX_W-1:0] = LINK_IDX_W'(start_index - 1'b1);
             walk_d = WALK_READ;
           end else if (ptr < link_count) begin
             before_d = 1'b0;
@@ -477,11 +431,9 @@ module cty_tsch_sched
             fail[sf_q] = 1'b1;
           end else begin
             ptr_en = 1'b1;
-            ptr_d  = start_index;
-            if (ptr_d < link_count) begin
+            if (ptr_next < link_count) begin
               before_d = 1'b0;
               read_load = 1'b1;
-              read_addr_d[LINK_IDX_W-1:0] = ptr_d[LINK_IDX_W-1:0];
               walk_d = WALK_READ;
             end
           end
@@ -495,7 +447,6 @@ module cty_tsch_sched
             ptr_en  = 1'b1;
             if (ptr_next < link_count) begin
               read_load = 1'b1;
-              read_addr_d[LINK_IDX_W-1:0] = ptr_next[LINK_IDX_W-1:0];
               walk_d = WALK_READ;
             end
           end
@@ -565,6 +516,14 @@ module cty_tsch_sched
       .q    (link_q)
   );
 
+  // Read the link at the pointer as it is after this cycle
+  assign read_addr_d = {
+    LINK_REGION[RAM_ADDR_W-1:RAM_ADDR_W-2],
+    sf_q,
+    bank_q[sf_q],
+    ptr_en ? ptr_d[LINK_IDX_W-1:0] : ptr[LINK_IDX_W-1:0]
+  };
+
   cty_gated_reg #(
       .WIDTH(RAM_ADDR_W)
   ) u_read_addr (
@@ -588,11 +547,11 @@ module cty_tsch_sched
   always_comb begin
     for (int sf = 0; sf < NUM_SLOTFRAMES; sf++) begin
       logic   running_next;
-      count_t count_next;
+      count_t count_walked;
       running_next = apply[sf] ? enable_q[sf] : active_q[sf];
-      count_next = apply[sf] ? result_q[sf] : count_q[sf];
+      count_walked = apply[sf] ? result_q[sf] : count_q[sf];
       flip[sf] = (swap_q[sf] || regs_sched_cmd.swap[sf]) &&
-          (!running_next || ((walk_q == WALK_APPLY) && (count_next == '0)));
+          (!running_next || ((walk_q == WALK_APPLY) && (count_walked == '0)));
     end
   end
 
@@ -631,10 +590,7 @@ module cty_tsch_sched
 
         // Pointer
         if (ptr_en && (sf_q == SF_W'(sf))) ptr_q[sf] <= ptr_d;
-        else if (count_step && (sf_q == SF_W'(sf)) && (wrap_increment(
-                count_q[sf], size_q[sf]
-            ) == '0))
-          ptr_q[sf] <= '0;
+        else if (count_step && (sf_q == SF_W'(sf)) && (count_next == '0)) ptr_q[sf] <= '0;
 
         // Candidates of the walked slot
         if (!live || fail[sf] || (walk_q == WALK_APPLY) || slot_all_events.prefetch)
@@ -656,7 +612,7 @@ module cty_tsch_sched
         .clk  (clk),
         .rst_n(rst_n),
         .en   (apply[sf] || (count_step && (sf_q == SF_W'(sf)))),
-        .d    (apply[sf] ? result_q[sf] : wrap_increment(count_q[sf], size_q[sf])),
+        .d    (apply[sf] ? result_q[sf] : count_next),
         .q    (count_q[sf])
     );
 

@@ -523,12 +523,18 @@ module cty_tsch_slot
   logic [  SF_SIZE_W+1:0] div_trial;
   logic [  SF_SIZE_W-1:0] div_rem_d;
   logic                   div_last;
+  asn_t                   dividend_d;
 
   always_comb begin
     div_shifted = {div_rem_q, div_dividend_q[ASN_W-1]};
     div_trial = {1'b0, div_shifted} - {2'b00, div_divisor_q};
     div_rem_d = div_trial[SF_SIZE_W+1] ? div_shifted[SF_SIZE_W-1:0] : div_trial[SF_SIZE_W-1:0];
     div_last = div_count_q == DIV_COUNT_W'(1);
+
+    // Take this ASN, or the next one
+    if (!sched_slot_mod.valid) dividend_d = div_dividend_q << 1;
+    else if (sched_slot_mod.next) dividend_d = asn_q + 1'b1;
+    else dividend_d = asn_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -554,7 +560,7 @@ module cty_tsch_slot
       .clk  (clk),
       .rst_n(rst_n),
       .en   (sched_slot_mod.valid || div_busy_q),
-      .d    (sched_slot_mod.valid ? sched_slot_mod.dividend : div_dividend_q << 1),
+      .d    (dividend_d),
       .q    (div_dividend_q)
   );
 

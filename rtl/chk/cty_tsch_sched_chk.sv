@@ -142,7 +142,7 @@ bind cty_tsch_sched cty_tsch_sched_chk u_cty_tsch_sched_chk (
     .mem_sched_grant  (mem_sched_grant),
     .sched_regs_status(sched_regs_status),
     .sched_regs_error (sched_regs_error),
-    .mod_busy         (mod_q != MOD_IDLE),
+    .mod_busy         (mod_wait_q),
     .ncand_q          (ncand_q),
     .count_q          ({count_q[1], count_q[0]}),
     .size_q           ({size_q[1], size_q[0]}),

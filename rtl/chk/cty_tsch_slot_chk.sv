@@ -80,7 +80,7 @@ module cty_tsch_slot_chk
     if (sched_slot_mod.valid) since_request_q <= 6'd1;
     else if (since_request_q != '1) since_request_q <= since_request_q + 1'b1;
     if (sched_slot_mod.valid) begin
-      dividend_q <= sched_slot_mod.dividend;
+      dividend_q <= slot_all_state.asn + ASN_W'(sched_slot_mod.next);
       divisor_q  <= sched_slot_mod.divisor;
     end
   end
