@@ -775,19 +775,31 @@ subtracts the instant from network time and registers three flags of the
 difference: at or above zero, −1 and −2. In the next cycle the instant is
 reached when the first flag is set, or when network time has advanced by at
 least one or two ticks from the −1 or −2 case. A slot start therefore fires
-in the first cycle c in which its instant is reached, and the 48-bit
-subtraction stays off the event path. The prefetch strobe is registered once
+in the first cycle c in which its instant is reached, and the subtraction
+stays off the event path. The prefetch strobe is registered once
 more and comes in P = c + 1. The flags describe the instant of the previous
 cycle, so an instant is watched from the second cycle after it is written,
 and one that is already reached then fires in that cycle. No strobe is
 raised in a cycle in which ``tsu_tsch_step`` is high.
 
-The sequencer's instants always lie within a slot of network time, so their
-comparator uses the low 32 bits of the difference, which is exact up to
-2\ :sup:`31` ticks (26.8 s) away. The slot event comparator uses all 48 bits,
-because START_TIME may lie further ahead. It also gives the lead check of a
-start command, from flags of START_TIME − NT at −1,023, −1,024 and −1,025
-ticks, which the comparator follows while the schedule is stopped.
+Both comparators use only the low bits of the difference. The slot event
+comparator takes 32 bits, which is exact for instants less than 2\ :sup:`31`
+ticks (26.8 s) away. The slot events lie within a slot of network time, and
+START_TIME is held within that range by a host constraint. The sequencer's
+comparator takes 27 bits, because a template product is below 2\ :sup:`24`
+ticks and the base of every request is a slot start, an SFD or an earlier
+instant of the slot, so its instants lie within 2\ :sup:`26` ticks. The
+event comparator also gives the lead check of a start command, from flags of
+START_TIME − NT at −1,023, −1,024 and −1,025 ticks. While the schedule is
+stopped and no instant of the sequencer is being computed, the event
+register follows START_TIME for this check. A stop drops a computation of
+the sequencer, whose slot has ended, so the register follows again at once.
+
+Each subtraction ripples its borrow over the bit propagates, which are kept
+as nets. Synthesis then maps each propagate to one XNOR cell, where its area
+mapper otherwise spreads the XOR terms of a subtractor over about twice the
+cells. The same holds for the low bits of the adder and for the modulo's
+subtractor, and the ripple fits the cycle with about 3 ns to spare.
 
 Adder
 ~~~~~
@@ -802,10 +814,10 @@ the multiplier taken eight bits at a time, one bit per cycle:
      - stages
      - cycles
    * - prefetch instant of slot N
-     - S(N) + U × TS_LENGTH, then − U × PREFETCH
+     - S(N) − U × PREFETCH, then + U × TS_LENGTH
      - 17
    * - start of slot N + 1, after the prefetch
-     - S(N) + U × TS_LENGTH
+     - prefetch instant + U × PREFETCH
      - 9
    * - instant of the sequencer
      - base + U × template, + B × bytes, − lead
@@ -813,12 +825,20 @@ the multiplier taken eight bits at a time, one bit per cycle:
 
 A slot job has the adder first and runs to its end. An instant request that
 finds the adder busy waits, and its base, select, byte count and lead are
-held. A newer request restarts a computation of the sequencer. The start of
-slot N + 1 is computed after the prefetch, so the unit keeps no register for
-it. PREFETCH × US_TICKS of at least 64 ticks leaves that job and a waiting
+held. A newer request restarts a computation of the sequencer. Both slot
+jobs add to the event register in place, which holds S(N) when the prefetch
+job begins and the prefetch instant when the next start job begins, so the
+event register needs no load from the slot start. The start of slot N + 1
+is computed after the prefetch, so the unit keeps no register for it.
+PREFETCH × US_TICKS of at least 64 ticks leaves that job and a waiting
 instant job room before the slot starts. In the first slot the length term
 is multiplied by zero, so the prefetch instant is START_TIME − U × PREFETCH
 and the slot start is START_TIME.
+
+Every operand of a stage (the template lengths, PREFETCH, BYTE_TICKS and
+the two leads) comes through one selection into the multiplicand register.
+TS_CCA_OFFSET selects 0, like TS_NONE, because the CCA offset has no
+instant.
 
 TS_RX_END selects TS_RX_WAIT, so the sequencer asks for the close of an RX
 window with the RX open instant as its base.
@@ -839,7 +859,7 @@ The unit is stopped, pending or running. A start command reaches it in
 cycle R and is checked in this order: RUN_REFUSED while running or pending
 or with the sync flag low, TIME_LOST (as an event only) with a step strobe
 in R, START_LATE when START_TIME − NT of cycle R is below START_LEAD as a
-signed 48-bit value. Otherwise the start is pending from R + 1, with the
+signed 32-bit value. Otherwise the start is pending from R + 1, with the
 ASN at START_ASN and the slot start at START_TIME.
 
 .. list-table::
@@ -887,11 +907,14 @@ stops the schedule in its own cycle.
 Area
 ~~~~
 
-Synthesized alone, the unit takes 2,877 cells with 343 flops and 9 clock
-gates. The five wide registers (ASN, slot start, slot event, sequencer
-instant and the modulo's dividend) hold 224 of the flops. The two
-comparators, the adder, the template selection and the ASN incrementer are
-most of the logic.
+Synthesized alone, the unit takes 2,237 cells with 344 flops and 9 clock
+gates, and 3.0 ns of setup slack at the slow corner. The five wide registers
+(ASN, slot start, slot event, sequencer instant and the modulo's dividend)
+hold 224 of the flops. Of the logic, the two comparators take about 500
+cells, the modulo and the operand selection about 250 each and the adder
+about 200. The two instants keep a comparator each, because a shared one
+needs a 32-bit operand multiplexer that costs as much as the subtractor it
+saves.
 
 cty_tsch_sched
 --------------

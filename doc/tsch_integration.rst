@@ -289,7 +289,7 @@ figures to within 0.5 %.
      - the walk of the next slot starts 192 cycles after the slot start and
        must end by the prefetch
    * - START_TIME − NT ≥ START_LEAD = 1,024 ticks when the start reaches the
-       block, and below 2\ :sup:`47`
+       block, and below 2\ :sup:`31`
      - the moduli, index checks and the first walk take up to 512 cycles
    * - US_TICKS × TS_TX_OFFSET ≥ max(TX_LEAD, TX_LEAD_CCA) + 64 ticks
      - the TX valid instant is computed after the slot start

@@ -7,7 +7,10 @@ module cty_tsch_slot
     input logic rst_n,
 
     // TSU time port
+    // Only the low bits of network time are compared
+    /* verilator lint_off UNUSEDSIGNAL */
     input nt_t  tsu_tsch_network_time,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic tsu_tsch_sync,
     input logic tsu_tsch_step,
 
@@ -39,9 +42,13 @@ module cty_tsch_slot
   localparam int unsigned STEP_W = $clog2(MULT_W);
   localparam int unsigned LEAD_SHIFT = $clog2(START_LEAD);
   localparam int unsigned DIV_COUNT_W = $clog2(ASN_W + 1);
-  // The sequencer's instants lie within a slot of network time, so their low
-  // 32 bits decide the comparison exactly (up to 2^31 ticks, 26.8 s, away).
-  localparam int unsigned SEQ_CMP_W = 32;
+  // Compare the low bits of each difference only. The slot events lie within
+  // 2^31 ticks (26.8 s) of network time, START_TIME by a host constraint, and
+  // the sequencer's instants within 2^26 ticks, because a template product is
+  // below 2^24 ticks and its base is a slot start, an SFD or an instant of the
+  // slot.
+  localparam int unsigned CMP_W = 32;
+  localparam int unsigned SEQ_CMP_W = 27;
   localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(MULT_W - 1);
 
   typedef enum logic [1:0] {
@@ -70,6 +77,13 @@ module cty_tsch_slot
     STAGE_LEAD
   } stage_e;
 
+  // Operand of a multiply stage: a template length, or one of the other
+  // lengths in the codes that the template selectors leave free
+  localparam logic [3:0] OPERAND_PREFETCH = 4'd11;
+  localparam logic [3:0] OPERAND_BYTE = 4'd12;
+  localparam logic [3:0] OPERAND_TX_LEAD = 4'd13;
+  localparam logic [3:0] OPERAND_CCA_LEAD = 4'd14;
+
   // Near-instant flags of a comparator, from the last cycle's difference
   typedef struct packed {
     logic ahead;
@@ -77,32 +91,36 @@ module cty_tsch_slot
     logic minus_two;
   } near_t;
 
-  // Pick a template length for an instant
-  // The CCA and turnaround lengths have no instant
+  // Pick the operand of a multiply stage
+  // The CCA offset, the CCA and the turnaround have no instant, so TS_CCA_OFFSET
+  // selects 0 like TS_NONE.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic us_t template_pick(template_t tmpl, ts_select_e select);
+  function automatic us_t operand_pick(slot_cfg_t cfg, logic [3:0] select);
     /* verilator lint_on UNUSEDSIGNAL */
     case (select)
-      TS_CCA_OFFSET:   return tmpl.cca_offset;
-      TS_TX_OFFSET:    return tmpl.tx_offset;
-      TS_RX_OFFSET:    return tmpl.rx_offset;
-      TS_RX_ACK_DELAY: return tmpl.rx_ack_delay;
-      TS_TX_ACK_DELAY: return tmpl.tx_ack_delay;
-      TS_RX_END:       return tmpl.rx_wait;
-      TS_ACK_WAIT:     return tmpl.ack_wait;
-      TS_MAX_ACK:      return tmpl.max_ack;
-      TS_MAX_TX:       return tmpl.max_tx;
-      TS_LENGTH:       return tmpl.length;
-      default:         return '0;
+      4'(TS_TX_OFFSET):    return cfg.template.tx_offset;
+      4'(TS_RX_OFFSET):    return cfg.template.rx_offset;
+      4'(TS_RX_ACK_DELAY): return cfg.template.rx_ack_delay;
+      4'(TS_TX_ACK_DELAY): return cfg.template.tx_ack_delay;
+      4'(TS_RX_END):       return cfg.template.rx_wait;
+      4'(TS_ACK_WAIT):     return cfg.template.ack_wait;
+      4'(TS_MAX_ACK):      return cfg.template.max_ack;
+      4'(TS_MAX_TX):       return cfg.template.max_tx;
+      4'(TS_LENGTH):       return cfg.template.length;
+      OPERAND_PREFETCH:    return cfg.prefetch;
+      OPERAND_BYTE:        return us_t'(cfg.byte_ticks);
+      OPERAND_TX_LEAD:     return cfg.tx_lead;
+      OPERAND_CCA_LEAD:    return cfg.tx_lead_cca;
+      default:             return '0;
     endcase
   endfunction
 
   // Classify a difference NT - instant near zero
-  function automatic near_t near_flags(nt_t diff);
+  function automatic near_t near_flags(logic [CMP_W-1:0] diff);
     near_t flags;
     logic  high_ones;
-    high_ones = &diff[NT_W-1:1];
-    flags.ahead = !diff[NT_W-1];
+    high_ones = &diff[CMP_W-1:1];
+    flags.ahead = !diff[CMP_W-1];
     flags.minus_one = high_ones && diff[0];
     flags.minus_two = high_ones && !diff[0];
     return flags;
@@ -158,7 +176,11 @@ module cty_tsch_slot
   logic         [          1:0] time_delta;
   logic                         advance_one;
   logic                         advance_two;
-  nt_t                          event_diff;
+  logic         [    CMP_W-1:0] event_diff;
+  (* keep *)
+  logic         [    CMP_W-1:0] event_propagate;
+  (* keep *)
+  logic         [SEQ_CMP_W-1:0] seq_propagate;
   logic         [SEQ_CMP_W-1:0] seq_diff;
   near_t                        late_flags;
 
@@ -185,16 +207,19 @@ module cty_tsch_slot
   logic                         slot_job_wanted;
   logic                         slot_load;
   logic                         stepping;
+  logic                         following;
   logic                         add_en;
   logic                         subtract;
   logic                         stage_last;
   logic                         seq_finish;
   logic                         slot_finish;
   nt_t                          augend;
-  nt_t                          addend;
   nt_t                          sum;
+  logic         [  MCAND_W-1:0] add_operand;
+  (* keep *)
+  logic         [  MCAND_W-1:0] add_propagate;
   us_t                          operand;
-  logic         [   LEAD_W-1:0] lead_ticks;
+  logic         [          3:0] operand_select;
 
   // Register enables
   logic                         slot_start_en;
@@ -204,6 +229,7 @@ module cty_tsch_slot
   nt_t                          event_d;
   nt_t                          seq_d;
   asn_t                         asn_d;
+  asn_t                         asn_flips;
 
   // Track the advance of network time
   always_comb begin
@@ -217,13 +243,29 @@ module cty_tsch_slot
   // seen in the first cycle in which it is reached without a 48-bit carry
   // chain on the event path. The flags are valid once the instant has been
   // stable for one cycle.
+  // Keep the bit propagates as nets, so that synthesis maps each to one
+  // XNOR cell; the area mapper otherwise spreads them over twice the cells.
+  assign event_propagate = tsu_tsch_network_time[CMP_W-1:0] ~^ event_q[CMP_W-1:0];
+  assign seq_propagate   = tsu_tsch_network_time[SEQ_CMP_W-1:0] ~^ seq_q[SEQ_CMP_W-1:0];
+
   always_comb begin
-    event_diff = tsu_tsch_network_time - event_q;
-    seq_diff = tsu_tsch_network_time[SEQ_CMP_W-1:0] - seq_q[SEQ_CMP_W-1:0];
-    late_flags.ahead = !event_diff[NT_W-1] ||
-        ((&event_diff[NT_W-1:LEAD_SHIFT]) && (|event_diff[LEAD_SHIFT-1:0]));
-    late_flags.minus_one = (&event_diff[NT_W-1:LEAD_SHIFT]) && (event_diff[LEAD_SHIFT-1:0] == '0);
-    late_flags.minus_two = (&event_diff[NT_W-1:LEAD_SHIFT+1]) && !event_diff[LEAD_SHIFT] &&
+    logic event_carry;
+    logic seq_carry;
+    event_carry = 1'b1;
+    for (int i = 0; i < CMP_W; i++) begin
+      event_diff[i] = event_propagate[i] ^ event_carry;
+      event_carry = (tsu_tsch_network_time[i] && !event_q[i]) ||
+          (event_carry && event_propagate[i]);
+    end
+    seq_carry = 1'b1;
+    for (int i = 0; i < SEQ_CMP_W; i++) begin
+      seq_diff[i] = seq_propagate[i] ^ seq_carry;
+      seq_carry   = (tsu_tsch_network_time[i] && !seq_q[i]) || (seq_carry && seq_propagate[i]);
+    end
+    late_flags.ahead = !event_diff[CMP_W-1] ||
+        ((&event_diff[CMP_W-1:LEAD_SHIFT]) && (|event_diff[LEAD_SHIFT-1:0]));
+    late_flags.minus_one = (&event_diff[CMP_W-1:LEAD_SHIFT]) && (event_diff[LEAD_SHIFT-1:0] == '0);
+    late_flags.minus_two = (&event_diff[CMP_W-1:LEAD_SHIFT+1]) && !event_diff[LEAD_SHIFT] &&
         (&event_diff[LEAD_SHIFT-1:0]);
   end
 
@@ -237,7 +279,7 @@ module cty_tsch_slot
     end else begin
       time_low_q   <= tsu_tsch_network_time[1:0];
       event_near_q <= near_flags(event_diff);
-      seq_near_q   <= near_flags(nt_t'($signed(seq_diff)));
+      seq_near_q   <= near_flags(CMP_W'($signed(seq_diff)));
       late_near_q  <= late_flags;
       sync_q       <= tsu_tsch_sync;
     end
@@ -338,59 +380,70 @@ module cty_tsch_slot
     seq_finish = (job_q == JOB_SEQ) && (stage_q == STAGE_LEAD) && !seq_request && !tsu_tsch_step;
     slot_finish = (job_q == JOB_SLOT) && stage_last && !stop_now &&
         ((stage_q == STAGE_SECOND) || (phase_q == PHASE_NEXT));
-    subtract = (job_q == JOB_SEQ) ? (stage_q == STAGE_LEAD) : (stage_q == STAGE_SECOND);
+    subtract = (job_q == JOB_SEQ) ? (stage_q == STAGE_LEAD) :
+        ((stage_q == STAGE_FIRST) && (phase_q == PHASE_PRE));
 
     // Add the shifted operand to the accumulator of the job
+    // The low bits ripple over kept propagates, as in the comparators. The
+    // high bits take the carry on a lookahead, which keeps the setup slack.
     augend = (job_q == JOB_SEQ) ? seq_q : event_q;
-    addend = NT_W'(mcand_q);
-    sum = augend + (subtract ? ~addend : addend) + NT_W'(subtract);
+    add_operand = subtract ? ~mcand_q : mcand_q;
+    add_propagate = augend[MCAND_W-1:0] ^ add_operand;
+    begin
+      logic carry;
+      carry = subtract;
+      for (int i = 0; i < MCAND_W; i++) begin
+        sum[i] = add_propagate[i] ^ carry;
+        carry  = (augend[i] && add_operand[i]) || (carry && add_propagate[i]);
+      end
+      // Carry into the high bits, where the operand is all zeros or all ones
+      sum[NT_W-1:MCAND_W] = augend[NT_W-1:MCAND_W] + {(NT_W - MCAND_W) {subtract}} +
+          (NT_W - MCAND_W)'(carry);
+    end
 
-    // Select the operands of the first stage
+    // Select the operand of the next stage
     offset = seq_request ? seq_slot_instant.offset : offset_q;
-    operand = seq_load ? template_pick(regs_slot_cfg.template, offset) :
-        regs_slot_cfg.template.length;
-    case (lead_q)
-      LEAD_TX:  lead_ticks = regs_slot_cfg.tx_lead;
-      LEAD_CCA: lead_ticks = regs_slot_cfg.tx_lead_cca;
-      default:  lead_ticks = '0;
-    endcase
+    if (seq_load) operand_select = 4'(offset);
+    else if (slot_load) operand_select = OPERAND_PREFETCH;
+    else if (job_q == JOB_SLOT) operand_select = 4'(TS_LENGTH);
+    else if (stage_q == STAGE_FIRST) operand_select = OPERAND_BYTE;
+    else if (lead_q == LEAD_TX) operand_select = OPERAND_TX_LEAD;
+    else if (lead_q == LEAD_CCA) operand_select = OPERAND_CCA_LEAD;
+    else operand_select = 4'(TS_NONE);
+    operand = operand_pick(regs_slot_cfg, operand_select);
   end
 
   // Step the adder job
   always_comb begin
-    job_d   = job_q;
+    job_d = job_q;
     stage_d = stage_q;
-    step_d  = step_q + 1'b1;
-    mcand_d = mcand_q << 1;
-    mult_d  = mult_q >> 1;
+    step_d = step_q + 1'b1;
+    mcand_d = (slot_load || seq_load || (stepping && stage_last)) ? MCAND_W'(operand) :
+        mcand_q << 1;
+    mult_d = mult_q >> 1;
     if (slot_load || seq_load) begin
       job_d   = slot_load ? JOB_SLOT : JOB_SEQ;
       stage_d = STAGE_FIRST;
       step_d  = '0;
-      mcand_d = MCAND_W'(operand);
       mult_d  = regs_slot_cfg.us_ticks;
-      // The first slot start is START_TIME itself, so no length is added
-      if (slot_load && (mode_q != MODE_RUNNING)) mult_d = '0;
     end else if (stepping && stage_last) begin
       step_d = '0;
       if ((job_q == JOB_SEQ) && (stage_q == STAGE_FIRST)) begin
         stage_d = STAGE_SECOND;
-        mcand_d = MCAND_W'(regs_slot_cfg.byte_ticks);
         mult_d  = bytes_q;
       end else if ((job_q == JOB_SEQ) && (stage_q == STAGE_SECOND)) begin
         stage_d = STAGE_LEAD;
-        mcand_d = MCAND_W'(lead_ticks);
         mult_d  = MULT_W'(1);
       end else if ((job_q == JOB_SLOT) && (stage_q == STAGE_FIRST) && (phase_q == PHASE_PRE)) begin
+        // The first slot start is START_TIME itself, so no length is added
         stage_d = STAGE_SECOND;
-        mcand_d = MCAND_W'(regs_slot_cfg.prefetch);
-        mult_d  = regs_slot_cfg.us_ticks;
+        mult_d  = (mode_q == MODE_RUNNING) ? regs_slot_cfg.us_ticks : '0;
       end else begin
         job_d = JOB_NONE;
       end
     end
     // Drop a job that loses its purpose
-    if (tsu_tsch_step && (job_q == JOB_SEQ) && !slot_load) job_d = JOB_NONE;
+    if ((tsu_tsch_step || stop_now) && (job_q == JOB_SEQ) && !slot_load) job_d = JOB_NONE;
     if (stop_now && (job_q == JOB_SLOT) && !seq_load) job_d = JOB_NONE;
   end
 
@@ -406,7 +459,7 @@ module cty_tsch_slot
       job_q      <= job_d;
       stage_q    <= stage_d;
       step_q     <= step_d;
-      seq_wait_q <= (seq_request || seq_wait_q) && !seq_load && !tsu_tsch_step;
+      seq_wait_q <= (seq_request || seq_wait_q) && !seq_load && !tsu_tsch_step && !stop_now;
       if (seq_request) begin
         lead_q   <= seq_slot_instant.lead;
         offset_q <= seq_slot_instant.offset;
@@ -434,20 +487,32 @@ module cty_tsch_slot
       .q    (bytes_q)
   );
 
+  // Find the ASN bits that an increment flips, with a ripple carry
+  always_comb begin
+    logic carry;
+    carry = 1'b1;
+    for (int i = 0; i < ASN_W; i++) begin
+      asn_flips[i] = carry;
+      carry = carry && asn_q[i];
+    end
+  end
+
   // Load the slot times
   always_comb begin
     slot_start_en = run_ok || slot_begin;
     asn_en = run_ok || (slot_begin && (mode_q == MODE_RUNNING));
-    asn_d = run_ok ? regs_slot_cfg.start_asn : asn_q + 1'b1;
+    asn_d = run_ok ? regs_slot_cfg.start_asn : asn_q ^ asn_flips;
 
-    // Follow START_TIME while stopped, for the lead check of a start
-    event_en = !active || slot_load || ((job_q == JOB_SLOT) && add_en);
-    if (!active) event_d = regs_slot_cfg.start_time;
-    else if (slot_load) event_d = slot_start_q;
-    else event_d = sum;
+    // Follow START_TIME while stopped and free, for the lead check of a start
+    // A slot job adds to the event register in place, because it holds the
+    // slot start when the prefetch job begins and the prefetch instant when
+    // the next slot start job begins.
+    following = !active && (job_q == JOB_NONE);
+    event_en = following || ((job_q == JOB_SLOT) && add_en);
+    event_d = following ? regs_slot_cfg.start_time : sum;
 
     seq_en = seq_request || ((job_q == JOB_SEQ) && add_en);
-    seq_d  = seq_request ? seq_slot_instant.base : sum;
+    seq_d = seq_request ? seq_slot_instant.base : sum;
   end
 
   cty_gated_reg #(
@@ -520,20 +585,32 @@ module cty_tsch_slot
   logic [  SF_SIZE_W-1:0] div_divisor_q;
   logic [  SF_SIZE_W-1:0] div_rem_q;
   logic [    SF_SIZE_W:0] div_shifted;
+  logic [    SF_SIZE_W:0] div_divisor;
   logic [  SF_SIZE_W+1:0] div_trial;
+  (* keep *)
+  logic [    SF_SIZE_W:0] div_propagate;
   logic [  SF_SIZE_W-1:0] div_rem_d;
   logic                   div_last;
   asn_t                   dividend_d;
 
+  // Subtract the divisor on a ripple over kept propagates
   always_comb begin
+    logic carry;
     div_shifted = {div_rem_q, div_dividend_q[ASN_W-1]};
-    div_trial = {1'b0, div_shifted} - {2'b00, div_divisor_q};
+    div_divisor = {1'b0, div_divisor_q};
+    div_propagate = div_shifted ~^ div_divisor;
+    carry = 1'b1;
+    for (int i = 0; i <= SF_SIZE_W; i++) begin
+      div_trial[i] = div_propagate[i] ^ carry;
+      carry = (div_shifted[i] && !div_divisor[i]) || (carry && div_propagate[i]);
+    end
+    div_trial[SF_SIZE_W+1] = !carry;
     div_rem_d = div_trial[SF_SIZE_W+1] ? div_shifted[SF_SIZE_W-1:0] : div_trial[SF_SIZE_W-1:0];
     div_last = div_count_q == DIV_COUNT_W'(1);
 
-    // Take this ASN, or the next one
+    // Take this ASN, or the next one from the ASN incrementer
     if (!sched_slot_mod.valid) dividend_d = div_dividend_q << 1;
-    else if (sched_slot_mod.next) dividend_d = asn_q + 1'b1;
+    else if (sched_slot_mod.next) dividend_d = asn_q ^ asn_flips;
     else dividend_d = asn_q;
   end
 
