@@ -1022,7 +1022,7 @@ async def test_lower_root_appears(dut):
     def rejoined():
         return all(h.time_lost >= 1 and len(h.started) >= 2 for h in hosts[:4])
 
-    await wait_until(env, rejoined, 3_000_000, 20_000, "rejoin of every node")
+    await wait_until(env, rejoined, 1_000_000, 20_000, "rejoin of every node")
     await env.nodes[0].sleep(6 * SYNC_PERIOD)
     for host in hosts:
         host.paused = True
