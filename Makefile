@@ -19,7 +19,7 @@ NETLIST    ?=
 GATESIM    := $(BUILD)/gatesim
 SYN_NETLIST := $(GATESIM)/syn/$(TOP)/results/ihp-sg13g2/$(TOP)/base/1_2_yosys.v
 
-.PHONY: all ci lint elab test coverage model formal synth gates gatesim pnr mutants format clean
+.PHONY: all ci lint elab test net coverage model formal synth gates gatesim pnr mutants format clean
 
 all: lint elab test
 
@@ -47,7 +47,12 @@ elab:
 
 test:
 	@mkdir -p $(BUILD)
-	$(PYTHON) -m pytest dv -n $(JOBS) -p no:cacheprovider --junitxml=$(BUILD)/test-results.xml -q -rfEx
+	$(PYTHON) -m pytest dv -m "not net" -n $(JOBS) -p no:cacheprovider --junitxml=$(BUILD)/test-results.xml -q -rfEx
+
+# Run the network tests of both blocks together, one TSU and one TSCH per node
+net:
+	@mkdir -p $(BUILD)
+	$(PYTHON) -m pytest dv -m net -n $(JOBS) -p no:cacheprovider --junitxml=$(BUILD)/net-results.xml -q -rfEx
 
 # Run the whole suite once in its own build with coverage and every checker,
 # then merge line, branch and cover point coverage. The test results and the
@@ -56,7 +61,7 @@ coverage:
 	rm -rf $(BUILD)/coverage
 	@mkdir -p $(BUILD)/coverage
 	CTY_COVERAGE=1 CTY_BUILD_ROOT=$(abspath $(BUILD)/coverage) \
-	  $(PYTHON) -m pytest dv -n $(JOBS) -p no:cacheprovider -q -rfEx \
+	  $(PYTHON) -m pytest dv -m "not net" -n $(JOBS) -p no:cacheprovider -q -rfEx \
 	  --junitxml=$(BUILD)/coverage/test-results.xml; \
 	tests=$$?; echo $$tests > $(BUILD)/coverage/test-status; \
 	$(PYTHON) scripts/coverage.py $(BUILD)/coverage && exit $$tests

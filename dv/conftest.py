@@ -18,6 +18,10 @@ def _known_issues():
     return issues
 
 
+def pytest_configure(config):
+    config.addinivalue_line("markers", "net: network test of both blocks, run by make net")
+
+
 def pytest_collection_modifyitems(config, items):
     issues = _known_issues()
     for item in items:

@@ -38,6 +38,8 @@ def harness():
     return runner.build("cty_net_tb_top", net_sources(), BUILD / "sim", parameters={"NODES": NODES})
 
 
+# These runs take over an hour of one core, so they run in make net, not in CI
+@pytest.mark.net
 @pytest.mark.parametrize("testcase", runner.cocotb_tests(DV / "tests" / f"{MODULE}.py"))
 def test_net_tsch(harness, testcase):
     runner.run_case(harness, MODULE, testcase, BUILD, toplevel="cty_net_tb_top")
