@@ -770,7 +770,8 @@ cannot change a port. The test column then names the proof:
    * - ``sby:``
      - reset values and other state
      - ``miter -equiv`` of the flattened original and mutated unit, started
-       in reset, proved for every depth with abc pdr
+       in reset, proved for every depth with abc pdr, or by k-induction with
+       the unit's registers exposed as outputs
 
 Note that eqy must not be used for a reset value. It passed a fault that
 sets the reset value of ``verdict_q`` in cty_rxparse to one, which the
@@ -815,18 +816,31 @@ test_ram_kept_by_register_writes.
    * - outcome
      - rows
    * - killed
-     - 26
+     - 27
+   * - proved equivalent
+     - 3: M41 (reset value in cty_tsch_slot), M43 and M59 (cty_tsch_sched
+       while the schedule is not live)
    * - survivors
-     - 4: M41 (reset value in cty_tsch_slot), M43 and M59 (cty_tsch_sched
-       while the schedule is not live) and M52 (read enable of
-       cty_tsch_ram)
+     - none
 
-The four survivors change values that no TSCH test has shown at a port.
-A miter of cty_tsch_sched alone fails for M43, because the cell output
-differs in a prefetch cycle after a restart, so it is not yet known to be
-equivalent. M52 lets the RAM load its read register in cycles that no
-requester samples, and a proof must hold the 16-Kbit array, which has not
-been done.
+M52 lets the RAM load its read register in cycles without a read, which no
+requester samples. The memory checker's a_rdata_held requires the read data
+to hold between reads, as the PDK macro holds A_DOUT, so test_ram_window
+fails at the first idle cycle whose address points at another word.
+
+M41, M43 and M59 are proved by k-induction over four steps. abc pdr had not
+finished M41 and M59 after six minutes or M43 after ten. Each proof exposes
+every register of the flattened design as an output except the mutated one,
+so the miter also requires the registers to agree. M41 needs no more,
+because ``event_written_q`` is loaded on every clock and read only outside
+the idle phase. M43 and M59 are proved on the slot clock and the scheduler
+together. The slot clock raises RUNNING only after a pending start, which
+clears ``have_q`` and whose setup walk reloads ``hop_q``, and a miter of cty_tsch_sched alone,
+which does not model that, fails for M43. M59 compares ``have_q`` only when the schedule was
+live in the previous cycle. M43 compares ``hop_q`` except from a stop to
+the apply of the setup walk, and asserts in both copies the invariants of
+the setup walk: no running slot and no ready flag, change records counted
+down to zero, and every record stored before the walk starts.
 
 Model checking
 --------------
@@ -1579,6 +1593,8 @@ cty_tsch_mem:
      - a host request granted within four cycles
    * - a_read_data
      - a read returns the last word written to its address
+   * - a_rdata_held
+     - the read data changes only in the cycle after a read
 
 cty_tsch_regs:
 
@@ -1832,8 +1848,7 @@ Not covered yet
 * Line, branch and cover-point coverage. ``scripts/coverage.py`` counts the
   files of ``rtl/cty_tsu.f`` only, and the TSCH checkers hold no cover
   statements.
-* Formal proofs and a gate-level test of cty_tsch, and a kill or proof of
-  the mutant rows M41, M43, M52 and M59.
+* Formal proofs and a gate-level test of cty_tsch.
 * cty_tsch_seq, cty_tsch_tx, cty_tsch_mem and cty_tsch_regs have no bench
   of their own and are tested at the top level only. No test checks the
   cycle of the sequencer's outcomes against the rules of "Outcomes".

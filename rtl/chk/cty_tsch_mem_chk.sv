@@ -135,6 +135,12 @@ module cty_tsch_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       read_q && known_q[read_addr_q] |-> mem_all_rdata == shadow_q[read_addr_q]);
 
+  // Hold the read data between reads, as the macro holds A_DOUT
+  a_rdata_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !read_q |-> $stable(
+      mem_all_rdata
+  ));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
