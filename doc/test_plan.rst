@@ -818,9 +818,10 @@ test_ram_kept_by_register_writes.
    * - killed
      - 27
    * - proved equivalent
-     - 1: M41 (reset value in cty_tsch_slot)
+     - 3: M41 (reset value in cty_tsch_slot), M43 and M59 (cty_tsch_sched
+       while the schedule is not live)
    * - survivors
-     - 2: M43 and M59 (cty_tsch_sched while the schedule is not live)
+     - none
 
 M52 lets the RAM load its read register in cycles without a read, which no
 requester samples. The memory checker's a_rdata_held requires the read data
@@ -834,18 +835,17 @@ so the miter also requires the registers to agree. M41 needs no more,
 because ``event_written_q`` is loaded on every clock and read only outside
 the idle phase. M43 and M59 are proved on the slot clock and the scheduler
 together. The slot clock raises RUNNING only after a pending start, which
-clears ``have_q`` and whose setup walk reloads ``hop_q``, and a miter of cty_tsch_sched alone,
-which does not model that, fails for M43. M59 compares ``have_q`` only when the schedule was
-live in the previous cycle. M43 compares ``hop_q`` except from a stop to
-the apply of the setup walk, and asserts in both copies the invariants of
-the setup walk: no running slot and no ready flag, change records counted
-down to zero, and every record stored before the walk starts.
-
-The M43 and M59 proofs passed on the RTL in which the scheduler adjusted
-the remainder itself. Since the slot clock divides its own ASN or the next
-one, their base case still passes to depth 10 but the induction step
-fails (its trace ends with the slot clock's divider dividend differing
-between the copies), so both rows are open again.
+clears ``have_q`` and whose setup walk reloads ``hop_q``, and a miter of
+cty_tsch_sched alone, which does not model that, fails for M43. M59
+compares ``have_q`` only when the schedule was live in the previous cycle.
+M43 compares ``hop_q`` except from a stop to the apply of the setup walk,
+and asserts in both copies the invariants of the setup walk: no running
+slot and no ready flag, change records counted down to zero, and every
+record stored before the walk starts. Both also assert that the modulo
+source stays in range. The source indexes the change records, and the
+induction step would otherwise start from a source past the last record,
+whose undefined read lets the two copies ask the divider for different
+ASNs.
 
 Model checking
 --------------
@@ -1853,8 +1853,7 @@ Not covered yet
 * Line, branch and cover-point coverage. ``scripts/coverage.py`` counts the
   files of ``rtl/cty_tsu.f`` only, and the TSCH checkers hold no cover
   statements.
-* Formal proofs and a gate-level test of cty_tsch, and a proof of the
-  mutant rows M43 and M59 on the current slot clock.
+* Formal proofs and a gate-level test of cty_tsch.
 * cty_tsch_seq, cty_tsch_tx, cty_tsch_mem and cty_tsch_regs have no bench
   of their own and are tested at the top level only. No test checks the
   cycle of the sequencer's outcomes against the rules of "Outcomes".

@@ -101,6 +101,8 @@ module cty_tsch_slot_sched
     assert (!(slot_all_state.pending && !live_q) || (u_slot.phase_q == PHASE_PRE));
     assert (live_q || (!u_sched.walk_due_q && ((u_sched.walk_q == WALK_IDLE) ||
         (u_sched.walk_q == WALK_DRAIN))));
+    // Keep the modulo source in range, because it indexes the change records
+    assert (u_sched.mod_source_q <= HOP_SOURCE);
     for (int s = 0; s <= HOP_SOURCE; s++) begin
       assert (!setup_q || (u_sched.left_q[s] == '0));
       assert (!(setup_wait && !u_sched.want_q[s] && !u_sched.in_flight[s]) || u_sched.have_q[s]);

@@ -69,6 +69,11 @@ module cty_tsch_slot_sched
   // Compare the change records only while the schedule was live
   assign sched_have_live = u_sched.live_q ? u_sched.have_q : '0;
 
+  // Keep the modulo source in range
+  // The source picks a change record by index, so an unreachable source
+  // would read an undefined record in the induction step.
+  always_comb assert (u_sched.mod_source_q <= NUM_SLOTFRAMES);
+
   // Reset in the first cycle
   bit started_q = 1'b0;
   always_ff @(posedge clk) started_q <= 1'b1;

@@ -140,5 +140,4 @@ port). It took about 90 minutes on 8 cores of a loaded machine.
 | The air model counts a relay under the root's restart count at the moment the relay ends. | A relay of an old sequence that ends just after the root's reset would count under the new run. The root restart test avoids that case and checks that it does. |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
 | The Murphi message model is checked at two syncs per run with one frame in flight per receiver. | With three syncs it passed 16 million states in four minutes without finishing. |
-| Two TSCH mutant rows survive (M43, M59), so `make mutants` fails. | Their k-induction proofs passed before the slot clock began dividing the next ASN. On the current RTL the base case passes to depth 10 and the induction step fails. |
 | `make model` is outside CI. | The Murphi models take about 2.5 minutes and need rumur. |
