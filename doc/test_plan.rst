@@ -739,10 +739,11 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests find deliberate faults.
-``dv/mutants/mutants.csv`` holds 30 one-line faults in the TSU's RTL and 30
-in the TSCH's, half of each in control logic. Each block is drawn on its
-own seed, so a draw for one leaves the other's rows alone. Each row gives the line, its old and new text, and the
-test that must catch the fault. Every fault is applied to a copy of ``rtl/``
+``dv/mutants/mutants.csv`` holds 30 one-line faults in the TSU's RTL and 27
+in the TSCH's, drawn as 30 with half of each in control logic. Each block is
+drawn on its own seed, so a draw for one leaves the other's rows alone. Each
+row gives the line, its old and new text, and the test that must catch the
+fault. Every fault is applied to a copy of ``rtl/``
 under ``build/mutants`` and run against its own test, so the product RTL is
 never changed. A fault is killed when its test fails, and a stop by the
 testbench's cycle watchdog counts as a failure. A build error or the
@@ -808,7 +809,11 @@ The TSCH rows M40 to M69 were drawn from the committed RTL and first run
 on three workers, which took 13 minutes. Four rows that their first tests
 missed are now killed by new directed tests: M46 by test_step_during_cca,
 M62 by test_ack_past_slot_end, M65 by test_ext_source_acked and M68 by
-test_ram_kept_by_register_writes.
+test_ram_kept_by_register_writes. Rows M42 (cty_tsch_sched), M44
+(cty_tsch_txq) and M57 (cty_tsch_slot) then left the table because the area
+work removed their lines, and no rows were drawn in their place. The moved
+rows were run again on the final RTL, and the table below counts the 27
+rows that remain.
 
 .. list-table::
    :header-rows: 1
@@ -816,7 +821,7 @@ test_ram_kept_by_register_writes.
    * - outcome
      - rows
    * - killed
-     - 27
+     - 24
    * - proved equivalent
      - 3: M41 (reset value in cty_tsch_slot), M43 and M59 (cty_tsch_sched
        while the schedule is not live)
