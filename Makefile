@@ -114,7 +114,7 @@ gatesim:
 	$(PYTHON) scripts/gatesim.py --netlist $(or $(NETLIST),$(SYN_NETLIST)) --cells $(CELL_LIB) --build $(GATESIM)
 
 pnr:
-	bash syn/run.sh pnr
+	bash syn/run.sh pnr $(DESIGNS)
 
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run

@@ -1,4 +1,4 @@
-# Clarity-TSU on IHP SG13G2, stock OpenROAD flow
+# Clarity-TSU and Clarity-TSCH on IHP SG13G2, stock OpenROAD flow
 
 export DESIGN_NAME     ?= cty_tsu
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
@@ -47,8 +47,19 @@ export SETUP_SLACK_MARGIN = 0.2
 
 export FASTROUTE_TCL     = $(SYN_DIR)/fastroute.tcl
 
+export CORE_MARGIN      = 20
+ifneq ($(filter $(DESIGN_NAME),$(SRAM_DESIGNS)),)
+# Keep the block's pins off the top edge, where the packet RAM is placed,
+# because Metal4 is blocked over the macro and no vertical wire can cross it
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.60
+export MACRO_PLACE_HALO    = 10 10
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cty_tsch_macro.tcl
+export PDN_TCL             = $(SYN_DIR)/cty_tsch_pdn.tcl
+export PLACE_PINS_ARGS     = -exclude top:*
+else
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
-export CORE_MARGIN      = 20
+endif
 export USE_FILL         = 1
 export TNS_END_PERCENT  = 100

@@ -5,7 +5,7 @@ set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 repo="$(cd "$here/.." && pwd)"
 work="${CTY_SYN_BUILD:-/tmp/cty_syn${repo//\//_}}"
-cores="$(nproc)"
+cores="${CTY_SYN_CORES:-$(nproc)}"
 stage="${1:-synth}"
 units=(cty_stamp cty_rxparse cty_txins cty_flood cty_regs)
 
@@ -75,12 +75,24 @@ case "$stage" in
     exit "$status"
     ;;
   pnr)
-    echo "== pnr cty_tsu"
-    flow cty_tsu finish "$cores"
-    bash "$here/pnr_report.sh" cty_tsu "$work"
+    shift
+    designs=("$@")
+    if [ "${#designs[@]}" -eq 0 ]; then
+      designs=(cty_tsu cty_tsch)
+    fi
+    status=0
+    for design in "${designs[@]}"; do
+      echo "== pnr $design on $cores cores"
+      if flow "$design" finish "$cores"; then
+        bash "$here/pnr_report.sh" "$design" "$work" || status=1
+      else
+        status=1
+      fi
+    done
+    exit "$status"
     ;;
   *)
-    echo "usage: run.sh synth [design ...] | pnr"
+    echo "usage: run.sh synth [design ...] | pnr [design ...]"
     exit 2
     ;;
 esac

@@ -153,7 +153,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | `make coverage` | the whole suite of both blocks with every checker on and Verilator line and branch coverage of the TSU's RTL in build/coverage, with its test results in build/coverage/test-results.xml, figures per unit and for the block, and the cover points; fails on a failing test, under 90% of lines or branches, or on a missed bin |
 | `make model` | Murphi models of the flood protocol, the fit pipeline, the TSCH ACK, retry and duplicate protocol and the TSCH prefetch pipeline |
 | `make synth` | synthesis of every TSU unit alone and of the whole TSU, with cells, flops, clock gates, buffers and slow-corner slack; `make synth DESIGNS="cty_tsch ..."` does the same for the TSCH block and its units |
-| `make pnr` | layout of the whole block through the stock flow, then cells, area, utilization, worst setup and hold slack at the slow and fast corners, router DRC count and unrouted nets from syn/pnr_report.sh, failing on a missing figure or any violation |
+| `make pnr` | layout of the whole TSU and then the whole TSCH block through the stock flow (`make pnr DESIGNS=cty_tsch` for one), each followed by its cells without the macro, macro count, area, utilization, worst setup and hold slack at the slow and fast corners, router DRC count, unrouted nets and antenna violations from syn/pnr_report.sh, failing on a missing figure or any violation; `CTY_SYN_BUILD` sets the build folder and `CTY_SYN_CORES` the cores (default all) |
 | `make gatesim` | synthesis of the whole block (or the netlist named by `NETLIST`), then a reset from X and a follower relay scenario on the netlist in Icarus, outside CI |
 | `make net` | the network tests of both blocks together, one TSU and one TSCH per node, outside CI |
 
