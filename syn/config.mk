@@ -53,7 +53,6 @@ ifneq ($(filter $(DESIGN_NAME),$(SRAM_DESIGNS)),)
 # because Metal4 is blocked over the macro and no vertical wire can cross it
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.60
-export MACRO_PLACE_HALO    = 10 10
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cty_tsch_macro.tcl
 export PDN_TCL             = $(SYN_DIR)/cty_tsch_pdn.tcl
 export PLACE_PINS_ARGS     = -exclude top:*
