@@ -12,23 +12,56 @@ set_input_delay  -min 0.5 -clock clk $inputs
 set_output_delay -max $port_delay -clock clk [all_outputs]
 set_output_delay -min 0.5 -clock clk [all_outputs]
 
-# Give the TSCH block's pass-through of the TSU's radio TX port 1.25 ns in
-# each direction. The TSU's TX inputs then arrive that much later, and its TX
-# outputs must leave that much earlier. Ports of the other block are absent
-# and match nothing.
-set pass_delay 1.25
-set tsu_tx_in  [get_ports -quiet {radio_tsu_tx_ready radio_tsu_tx_start radio_tsu_cca_abort}]
-set tsu_tx_out [get_ports -quiet {tsu_radio_tx_valid tsu_radio_tx_data*}]
-set tsch_pass_in  [get_ports -quiet {tsu_tsch_tx_valid tsu_tsch_tx_data*}]
-set tsch_pass_out [get_ports -quiet {tsch_tsu_tx_ready tsch_tsu_tx_start tsch_tsu_cca_abort}]
-set_input_delay  -max [expr $port_delay + $pass_delay] -clock clk $tsu_tx_in
-set_output_delay -max [expr $port_delay + $pass_delay] -clock clk $tsu_tx_out
-set_input_delay  -max [expr $clk_period - $port_delay - $pass_delay] -clock clk $tsch_pass_in
-set_output_delay -max [expr $clk_period - $port_delay - $pass_delay] -clock clk $tsch_pass_out
+# Nets between the two blocks. The TSCH block passes the TSU's radio TX port
+# through gates, in 1.0 ns each way, and each crossing between the blocks
+# keeps 0.25 ns for wire and clock skew. A driver holds its output at least
+# 0.5 ns after the edge, and a receiver counts on 0.25 ns of it.
+set pass_delay 1.0
+set wire_delay 0.25
+set driver_hold 0.5
+set tsu_ports {radio_tsu_tx_ready radio_tsu_tx_start radio_tsu_cca_abort
+  tsu_radio_tx_valid tsu_radio_tx_data tsu_tsch_network_time tsu_tsch_sync
+  tsu_tsch_step tsu_tsch_sync_frame}
+set tsch_ports {tsu_tsch_tx_valid tsu_tsch_tx_data tsch_tsu_tx_ready
+  tsch_tsu_tx_start tsch_tsu_cca_abort tsu_tsch_network_time tsu_tsch_sync
+  tsu_tsch_step tsu_tsch_sync_frame}
 
-# Deliver the TSU's time port within the TSCH block's input budget
-set_output_delay -max [expr $clk_period - $port_delay] -clock clk \
-  [get_ports -quiet -filter "direction == output" tsu_tsch_*]
+# Require every named port of a whole block, so that a misspelt name fails
+proc block_ports {names} {
+  foreach name $names {
+    if { [llength [get_ports -quiet $name]] == 0 } {
+      error "constraint.sdc: port $name not found"
+    }
+  }
+}
+
+if { [llength [get_ports -quiet tsu_host_irq]] > 0 } {
+  block_ports $tsu_ports
+  set_input_delay  -max [expr $port_delay + $pass_delay + $wire_delay] -clock clk \
+    [get_ports {radio_tsu_tx_ready radio_tsu_tx_start radio_tsu_cca_abort}]
+  set_input_delay  -min [expr $driver_hold - $wire_delay] -clock clk \
+    [get_ports {radio_tsu_tx_ready radio_tsu_tx_start radio_tsu_cca_abort}]
+  set_output_delay -max [expr $port_delay + $pass_delay + $wire_delay] -clock clk \
+    [get_ports {tsu_radio_tx_valid tsu_radio_tx_data}]
+  set_output_delay -max [expr $clk_period - $port_delay + $wire_delay] -clock clk \
+    [get_ports {tsu_tsch_network_time tsu_tsch_sync tsu_tsch_step tsu_tsch_sync_frame}]
+  set_output_delay -min [expr -$driver_hold] -clock clk \
+    [get_ports {tsu_radio_tx_valid tsu_radio_tx_data tsu_tsch_network_time tsu_tsch_sync
+      tsu_tsch_step tsu_tsch_sync_frame}]
+}
+
+if { [llength [get_ports -quiet tsch_host_irq]] > 0 } {
+  block_ports $tsch_ports
+  set_input_delay  -max [expr $clk_period - $port_delay - $pass_delay] -clock clk \
+    [get_ports {tsu_tsch_tx_valid tsu_tsch_tx_data}]
+  set_input_delay  -min [expr $driver_hold - $wire_delay] -clock clk \
+    [get_ports {tsu_tsch_tx_valid tsu_tsch_tx_data tsu_tsch_network_time tsu_tsch_sync
+      tsu_tsch_step tsu_tsch_sync_frame}]
+  set_output_delay -max [expr $clk_period - $port_delay - $pass_delay] -clock clk \
+    [get_ports {tsch_tsu_tx_ready tsch_tsu_tx_start tsch_tsu_cca_abort}]
+  set_output_delay -min [expr -$driver_hold] -clock clk \
+    [get_ports {tsch_tsu_tx_ready tsch_tsu_tx_start tsch_tsu_cca_abort}]
+}
 
 # Time the asynchronous reset input as a data pin of the synchronizer only
 set_input_delay  -max $port_delay -clock clk [get_ports rst_n]
