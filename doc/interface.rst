@@ -52,7 +52,8 @@ All ports are synchronous to ``clk``. There is one clock domain.
    * - ``pready``
      - out
      - 1
-     - high outside reset, zero wait states
+     - low in reset and in the first cycle after it, high otherwise, zero
+       wait states
    * - ``pslverr``
      - out
      - 1
@@ -646,9 +647,11 @@ Timeouts, election and promotion
   max(1, BACKOFF_UNIT), where d is the cycle in which its timer expires and
   k is its latest stagger draw masked to BACKOFF_EXP bits. The timer was
   started at the end of the start-up or in the cycle in which the node
-  timed out to unsynced. A node that is made root-eligible after that
-  cycle becomes root in the cycle after the CTRL write's access phase. Two
-  nodes that elect themselves at once are settled by the lower-ID rule.
+  timed out to unsynced. A node that is made root-eligible after cycle
+  d + k × max(1, BACKOFF_UNIT) becomes root in the cycle after the CTRL
+  write's access phase, and one made eligible between d and that cycle
+  becomes root at d + k × max(1, BACKOFF_UNIT). Two nodes that elect
+  themselves at once are settled by the lower-ID rule.
 * A root-eligible follower whose node ID is lower than the root's promotes
   itself to root once it is in sync and has accepted eight points from that
   root, counting the point with which the root was adopted.
@@ -666,7 +669,10 @@ every cycle in which its timer expires, with the next sequence, hop 0 and
 no backoff. Each request starts the timer, and expiry follows a unit
 boundary, so every request after the first comes exactly SYNC_PERIOD × 256
 ticks after the one before. Program SYNC_PERIOD to at least 1. A sync not yet
-sent when the next one is requested is replaced by it.
+sent when the next one is requested is replaced by it. Whether a waiting sync
+that the TX builder takes in the cycle of the next request, or in the cycle
+before it, is replaced or sent first is not specified; if it is sent, the new
+sync follows it.
 
 An accepted or adopted sync schedules a relay with the frame's hop + 1 and
 its correction, if hop + 1 is below HOP_LIMIT. A later parent switch does
@@ -676,11 +682,12 @@ BACKOFF_EXP bits) × max(1, BACKOFF_UNIT) ticks counted from that cycle. The
 backoff starts at the fit because every node applies its fit a fixed time
 after the frame, so a backoff counted from the frame would end before the
 fit and sibling relays would leave in the same cycle. The request is
-released when the backoff has expired and the node is in sync. A relay
-whose fit is dropped, or whose epoch ends, is dropped with it. A newer
-accepted sequence replaces a pending relay. If the older relay is already
-committed, it completes or aborts without retry, and the new one is
-requested after it ends.
+released when the backoff has expired and the node is in sync, tested from
+two cycles after the expiry on; valid rises in the cycle after the first
+such cycle in sync. A relay whose fit is dropped, or whose epoch ends, is
+dropped with it. A newer accepted sequence replaces a pending relay. If the
+older relay is already committed, it completes or aborts without retry, and
+the new one is requested after it ends.
 
 An accepted sequence that gets no relay, because of the hop limit or
 because the relay memory refuses it, still cancels the pending relay of the
@@ -757,19 +764,18 @@ the refusals that clear the memory come from a restarted root or from a
 sequence that has advanced by 32,768 or more.
 
 A CCA abort retries the same frame after a new backoff. The retry is
-decided, and its backoff drawn and counted, from the cycle after the one in
-which ``radio_tsu_cca_abort`` is sampled. A committed frame gets no retry
-once its send slot has been replaced or dropped, that is after a newer
-accepted sync, a new epoch (an adopted root, a timeout, a demotion or enable
-cleared) or a dropped fit, and this holds when that event falls in the
-cycle of the abort or in the cycle after it. A node that stops
-being root therefore never retries its own root sync, and at most one LFSR
-draw is taken in any cycle. A relay retry waits again for in-sync status, and a root sync retry
-waits only for its backoff. After MAX_RETRIES retries the frame is dropped
-and TX_FAIL is raised. At most one relay per sequence completes. A root
-sync raises ``tsu_radio_tx_valid`` two cycles after its request. A released
-relay, and a released retry of either kind, raises it three cycles after
-the release.
+decided, and its backoff drawn, in the cycle after the one in which
+``radio_tsu_cca_abort`` is sampled, and its backoff is counted from the
+cycle of the abort. A committed frame gets no retry once its send slot has
+been replaced or dropped, that is after a newer accepted sync, a new epoch
+(an adopted root, a timeout, a demotion or enable cleared) or a dropped fit,
+and this holds when that event falls in the cycle of the abort or in the
+cycle after it. A node that stops being root therefore never retries its own
+root sync, and at most one LFSR draw is taken in any cycle. A relay retry is released like a relay, and a
+root sync retry waits only for its backoff. After MAX_RETRIES retries the
+frame is dropped and TX_FAIL is raised. At most one relay per sequence
+completes. A root sync raises ``tsu_radio_tx_valid`` two cycles after its
+request, and a root sync retry three cycles after its backoff expires.
 
 The LFSR is 16 bits with the polynomial x\ :sup:`16` + x\ :sup:`14` +
 x\ :sup:`13` + x\ :sup:`11` + 1. One step shifts it left and feeds bits 15,
@@ -858,11 +864,10 @@ Registers
 
 Registers are 32 bits wide and are decoded by word index, from PADDR[7:2].
 An access with any of PADDR[11:8] set, or to a word not listed below, gives
-PSLVERR, reads zero and changes nothing. PADDR[1:0] are ignored. Every
-access completes without wait states. Reserved bits read as zero and
-ignore writes, and writes to read-only fields are ignored. Write reserved
-bits as zero, because a later field may take them over (CMP_CTRL's SELECT
-bits were reserved before). A write to a
+PSLVERR, reads zero and changes nothing. PADDR[1:0] are ignored. Reserved
+bits read as zero and ignore writes, and writes to read-only fields are
+ignored. Write reserved bits as zero, because a later field may take them
+over (CMP_CTRL's SELECT bits were reserved before). A write to a
 word sets all of its writable fields at once, so to change one field you
 write back the others as you read them.
 
