@@ -56,7 +56,9 @@ All ports are synchronous to ``clk``. There is one clock domain.
    * - ``pready``
      - out
      - 1
-     - low in reset and while a RAM window access waits, high otherwise
+     - low in reset and in the first cycle after it; in an access phase,
+       low while a RAM window access waits and high otherwise; not
+       specified outside access phases
    * - ``pslverr``
      - out
      - 1
@@ -529,7 +531,8 @@ TS_LENGTH. The instants of slot N, with U = US_TICKS and B = BYTE_TICKS, are:
      - rx_on falls if no SFD came
    * - RX limit
      - SFD time + U × TS_MAX_TX
-     - rx_on falls if the frame has not ended
+     - rx_on falls if the frame has not ended, at the earliest 50 cycles
+       after the expected SFD instant is first reached
    * - ACK valid
      - nominal end of the received frame + U × TS_TX_ACK_DELAY − TX_LEAD
      - valid rises for the Enhanced ACK
@@ -589,11 +592,13 @@ Walker
 ~~~~~~
 
 Each slotframe has a walker with a counter c and a link pointer p into the
-active bank. The counter of slot N is N mod SIZE. From 192 cycles after the
-start of slot N until the prefetch cycle of slot N, the walker reads the
-links of slot N + 1. Starting at p, it reads link p and advances p while
-p is below the count of the active bank and link p has the timeslot offset
-c of slot N + 1. Every link whose offset equals c is a candidate of slot
+active bank. The counter of slot N is N mod SIZE. A walk begins in cycle
+S + 190, S being the first cycle in which the start instant of slot N is
+reached: that cycle takes a SWAP request and applies the changes whose
+target is slot N + 1, and the walk reads its first link in S + 192. Until
+the prefetch cycle of slot N, the walker reads the links of slot N + 1.
+Starting at p, it reads link p and advances p while p is below the count of
+the active bank and link p has the timeslot offset c of slot N + 1. Every link whose offset equals c is a candidate of slot
 N + 1. The walk also reads the first link whose offset differs from c, if
 p is still below the count, so the link at the pointer is read in every
 slot. After the walk for a slot whose counter is SIZE − 1, the pointer
@@ -625,8 +630,9 @@ Banks
 Writing SFn_CTRL.SWAP = 1 requests a bank swap. The swap takes effect at the
 first walk for a slot whose counter is 0 that begins after the request: that
 walk and every later one use the other bank, its link count, and a pointer
-that starts at 0. SWAP reads 1 while the request is pending. A written 0
-does not cancel it. BANK shows the active bank.
+that starts at 0. While the slotframe does not run, the swap takes effect at
+once. SWAP reads 1 while the request is pending. A written 0 does not cancel
+it. BANK shows the active bank.
 
 Start index
 ~~~~~~~~~~~
@@ -648,9 +654,10 @@ The hopping list holds up to 16 channel indices, and its length L is
 HOP_LEN (1 to 16). The channel of a candidate of the slot with ASN A is
 HOP_LIST[(A mod L + CHANNEL_OFFSET) mod L]. The counters and A mod L are
 computed once, by a serial modulo, for the ASN of the slot at which they take
-effect, and then only increment and wrap. An L of 0 or above 16 at the start
-or at an L change stops both slotframes with SCHED_ERROR. HOP_LIST is read
-at each prefetch, so a write of it is used from the next prefetch.
+effect, and then only increment and wrap, also across the wrap of the ASN
+from 2\ :sup:`40` − 1 to 0. An L of 0 or above 16 at the start or at an L
+change stops both slotframes with SCHED_ERROR. HOP_LIST is read at each
+prefetch, so a write of it is used from the next prefetch.
 
 At the start, the walker of every enabled slotframe takes c0 = START_ASN mod
 SIZE, checks its start index, and walks the candidates of the first slot,
@@ -661,12 +668,13 @@ Schedule changes while running
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Three writes change a running schedule: a write of SFn_CTRL whose ENABLE
-differs from STATUS.SF_ACTIVE of that slotframe, a write of SFn_SIZE, and a
-write of HOP_LEN. Let A be the ASN of the slot in progress in the cycle in
-which the write reaches the scheduler (the slot that starts in that cycle,
-if one does). The change takes effect at slot A + 2: the modulo of A + 2 and
-the start index check run at once, the walk for slot A + 2 uses the new
-values, and the plans of slots up to A + 1 use the old ones.
+differs from STATUS.SF_ACTIVE of that slotframe, a write of SFn_SIZE
+whether or not that slotframe runs, and a write of HOP_LEN. Let A be the ASN
+of the slot in progress in the cycle in which the write reaches the
+scheduler (the slot that starts in that cycle, if one does). The change takes effect at slot A + 2: the modulo of A + 2
+runs in slot A + 1, and the walk for slot A + 2 checks START_INDEX as it
+reads then and uses the new values, while the plans of slots up to A + 1
+use the old ones.
 
 * Enable: the slotframe starts at slot A + 2 with counter (A + 2) mod SIZE
   and its pointer at START_INDEX, which the check tests.
@@ -678,11 +686,13 @@ values, and the plans of slots up to A + 1 use the old ones.
 
 A write of SFn_CTRL whose ENABLE equals SF_ACTIVE changes nothing but the
 SWAP request. SF_ACTIVE follows an enable or a disable when the walk for
-slot A + 2 begins, and a later change of the same slotframe before then
-replaces the earlier one with its own A + 2. SCHED_ERROR clears SF_ACTIVE
-and leaves ENABLE set. After SCHED_ERROR, a write of SFn_CTRL with
-ENABLE = 1, including a read-modify-write that only sets SWAP, is therefore
-an enable and restarts the walker at slot A + 2 with the START_INDEX in
+slot A + 2 begins. A later change of the same slotframe before the walk for
+the earlier one's A + 2 moves them to its own A + 2. There the slotframe
+takes the ENABLE of its last SFn_CTRL change, or, if there was none, the
+state it had when the first change was written, and the SIZE of then.
+SCHED_ERROR clears SF_ACTIVE and leaves ENABLE set. After SCHED_ERROR, a
+write of SFn_CTRL with ENABLE = 1, including a read-modify-write that only
+sets SWAP, is therefore an enable and restarts the walker at slot A + 2 with the START_INDEX in
 SFn_LINKS at that time. This is intended, and it is how you restart a
 slotframe after an error, so write START_INDEX for the counter of slot
 A + 2 first.
@@ -1013,12 +1023,14 @@ the same sender delivered in between, is delivered again.
 The Enhanced ACK of a received frame is sent with its SFD at the frame's
 nominal end + US_TICKS × TS_TX_ACK_DELAY, if the slot has not ended before
 its valid instant. The block prepares the ACK once it has seen the end of
-the frame (see "Slot sequence") and the slot's expected SFD instant (slot
-start + US_TICKS × TS_TX_OFFSET) has been reached, and the preparation ends
-at most 27 cycles after the later of the two. Valid rises at the later of
-cycle c + 2, c being the first cycle in
-which the ACK valid instant is reached, and the cycle in which the
-preparation ends.
+the frame (see "Slot sequence") and has formed the time correction. It forms
+the correction after the slot's expected SFD instant (slot start + US_TICKS
+× TS_TX_OFFSET) is reached, and it computes that instant only from the
+frame's SFD strobe on. The preparation ends by the latest of 27 cycles after
+the end is seen, 51 cycles after the expected SFD instant is first reached
+and 72 cycles after the SFD strobe. Valid rises at the later of cycle c + 2,
+c being the first cycle in which the ACK valid instant is reached, and the
+cycle in which the preparation ends.
 
 Buffers and metadata
 ~~~~~~~~~~~~~~~~~~~~
@@ -1027,11 +1039,11 @@ There are seven RX buffers of 128 bytes. A buffer is free when its RX_FULL
 bit is clear and it is not reserved by a frame that is still being written
 or decided. One buffer writer serves every frame. It is busy from the PHR
 of a frame that got a buffer until 18 cycles after that frame's last byte
-if the frame is delivered, and until 2 cycles after it otherwise. In the
-cycle of a frame's PHR, if the writer is not busy, the lowest-numbered free
-buffer is reserved for the frame, or none if all seven hold frames. A PHR
-that comes while the writer is busy gets no buffer, so a reserved buffer is
-never given to a second frame. A release that reaches the block in the PHR
+if the frame is delivered, and until 2 cycles after it otherwise, or until
+the SFD that cuts it. In the cycle of a frame's PHR, if the writer is not
+busy, the lowest-numbered free buffer is reserved for the frame, or none if
+all seven hold frames. A PHR that comes while the writer is busy gets no
+buffer, so a reserved buffer is never given to a second frame. A release that reaches the block in the PHR
 cycle is not seen by the choice, and a release during the frame does not
 change it. Frames on air are thousands of cycles apart, so the busy writer
 matters only to a radio model that sends frames back to back.
@@ -1242,12 +1254,11 @@ Registers
 
 Registers are 32 bits wide. An access to an address below 0x800 that is not
 listed gives PSLVERR, reads zero and changes nothing. PADDR[1:0] are
-ignored. Register accesses complete without wait states. A RAM window
-access waits for the packet RAM (see "Packet RAM"): pready is low for up to
-three cycles of the access phase of a write and for one to four cycles of a
-read. Reserved bits read as zero and ignore writes, and writes to read-only
-fields and read-only registers are ignored. A write sets all writable
-fields of the word at once.
+ignored. A RAM window access waits for the packet RAM (see "Packet
+RAM"): pready is low for up to three cycles of the access phase of a write
+and for one to four cycles of a read. Reserved bits read as zero and ignore
+writes, and writes to read-only fields and read-only registers are ignored.
+A write sets all writable fields of the word at once.
 
 .. list-table::
    :header-rows: 1
@@ -1567,7 +1578,8 @@ clears the bit), W1S (a one written sets a request, read shows it) or WO
      - ASN_LO
      - RO
      - 0
-     - ASN[31:0] of the current slot, or of the last slot after a stop
+     - ASN[31:0] of the current slot, START_ASN while the start is
+       pending, or of the last slot after a stop
    * - ASN_HI
      - 7:0
      - ASN_HI
