@@ -70,6 +70,24 @@ its calibration. The radio must give tx_start or cca_abort for every frame
 whose valid it has seen, and it must not abort a frame after its SFD has
 gone on air.
 
+Port timing
+~~~~~~~~~~~
+
+The clock period is 12.5 ns. The radio's and the host's ports are budgeted
+at 30 % of the period (3.75 ns) outside the blocks, so an input arrives at
+most 3.75 ns after the clock edge and an output must be valid 3.75 ns before
+the next edge. The pass-through of the TSU's TX port takes at most 1.25 ns
+in each direction, from ``radio_tsch_tx_ready``, ``radio_tsch_tx_start``
+and ``radio_tsch_cca_abort`` to ``tsch_tsu_tx_ready``,
+``tsch_tsu_tx_start`` and ``tsch_tsu_cca_abort``, and from
+``tsu_tsch_tx_valid`` and ``tsu_tsch_tx_data`` to ``tsch_radio_tx_valid``
+and ``tsch_radio_tx_data``. The block's outputs toward the TSU are
+therefore valid at most 5.0 ns after the edge, and the TSU's TX valid and
+byte may reach the block up to 7.5 ns after it. The time port inputs
+(``tsu_tsch_*``) have the ordinary input budget of 3.75 ns. Keep the wire
+delay between the two blocks inside these figures. ``syn/constraint.sdc``
+states them.
+
 Reset
 -----
 
@@ -286,8 +304,8 @@ figures to within 0.5 %.
    * - US_TICKS × PREFETCH ≥ 64 ticks
      - the plan must be ready before the slot starts
    * - US_TICKS × (TS_LENGTH − PREFETCH) ≥ 512 ticks
-     - the walk of the next slot starts 192 cycles after the slot start and
-       must end by the prefetch
+     - the walk of the next slot reads its first link 192 cycles after the
+       slot start and must end by the prefetch
    * - START_TIME − NT ≥ START_LEAD = 1,024 ticks when the start reaches the
        block, and below 2\ :sup:`31`
      - the moduli, index checks and the first walk take up to 512 cycles
@@ -298,7 +316,10 @@ figures to within 0.5 %.
    * - US_TICKS × TS_TX_ACK_DELAY ≥ TX_LEAD + 64 + d ticks, d being the
        radio's delay from the nominal end of a frame to its last byte
      - the Enhanced ACK is ready at most 28 cycles after the last byte (3 to
-       see the frame's end and 25 to prepare the ACK)
+       see the frame's end and 25 to prepare the ACK) when that byte comes
+       at least 23 cycles after the expected SFD instant is first reached
+       and 44 cycles after the SFD strobe, and by the bound in the
+       interface specification's "ACK decision" otherwise
    * - US_TICKS × TS_RX_ACK_DELAY ≥ 64 ticks
      - the ACK window instant is computed after the frame ends
    * - US_TICKS × (TS_TX_OFFSET + TS_RX_ACK_DELAY + TS_ACK_WAIT + TS_MAX_ACK)
@@ -338,8 +359,10 @@ boundary passes between your read and your write. The same index also
 serves the counter of slot a + 3 when no link of the bank has the timeslot
 offset (a + 2) mod SIZE and (a + 2) mod SIZE is not SIZE − 1, because at
 the wrap the counter of slot a + 3 is 0 and needs index 0. Choose such a
-moment, or read ASN_LO again after the write and, on SCHED_ERROR, write
-START_INDEX again and enable the slotframe again.
+moment, or check for SCHED_ERROR after the change. A wrong START_INDEX
+raises it with the walk for the slot at which the change takes effect, and
+that walk runs in the slot before, so look for it once ASN_LO reads a + 3.
+On SCHED_ERROR, write START_INDEX again and enable the slotframe again.
 
 SCHED_ERROR leaves SFn_CTRL.ENABLE set, so after it any SFn_CTRL write with
 ENABLE = 1, a read-modify-write of SWAP included, restarts the slotframe
