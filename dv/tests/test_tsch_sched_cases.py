@@ -401,7 +401,8 @@ async def test_changes_while_running(dut):
     tmpl = await configure(a)
     await configure(b)
     hops = [2, 7, 11, 4, 9, 13, 0, 5]
-    links0 = [Link(0, 0, rx=True), Link(2, 1, rx=True), Link(3, 2, rx=True), Link(5, 1, rx=True)]
+    # keep every offset below the old and the new size
+    links0 = [Link(0, 0, rx=True), Link(2, 1, rx=True), Link(3, 2, rx=True), Link(4, 1, rx=True)]
     links1 = [Link(1, 0, rx=True), Link(4, 2, rx=True)]
     old_size0, new_size0, size1, old_len, new_len = 5, 7, 6, 3, 5
     start_asn = 0x2_0000_0000 + 12345

@@ -232,7 +232,6 @@ measure the TSU only, and the TSCH block gets its own with its closure.
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
 | The Murphi message model is checked at two syncs per run with one frame in flight per receiver. | With three syncs it passed 16 million states in four minutes without finishing. |
 | Clarity-TSCH synthesizes to 12,751 cells, above its target of under 12,000. | Two area passes over every unit brought it from 15,135 cells (register reads decoded from the word index, AND-OR byte selection, narrowed slot comparators, split gated groups in the queue). The register block (about 1,100 readable bits), the queue's nine neighbor entries and the slot clock's 48-bit instants hold most of the rest. |
-| A resize of a running slotframe stops it with SCHED_ERROR (test_tsch_sched[test_changes_while_running]). | The walker does not take the new counter at slot A + 2 as the specification's "Schedule changes while running" requires. Enabling a slotframe and changing L while running work. The test stays in as a known issue. |
 | A former root with ROOT_ELIGIBLE set that follows a lower-ID root never steps after its relock in the network test (test_net_tsch[test_lower_root_appears]). | Every fit after its relock is still taken as locked (PHASE_ALARM at each sync, TABLE_POINTS 1), so the TSCH block sees no step and the node never rejoins. The other nodes relock, step and rejoin. The test stays in as a known issue. |
 | The network tests of both blocks run in `make net`, outside CI, and no network test runs at the default template. | Five of them take over an hour of one core at about 700 cycles per second with four nodes; one slot at the default template is 800,000 cycles. |
 | The TSCH block has no coverage figure, formal proof or gate-level run yet. | `make coverage` counts the TSU's RTL only, and `make formal` and `make gatesim` cover the TSU. |
