@@ -49,28 +49,35 @@ Port timing
 The clock period is 12.5 ns. The radio's and the host's ports are budgeted
 at 30 % of the period (3.75 ns) outside the block, so an input arrives at
 most 3.75 ns after the clock edge and an output must be valid 3.75 ns before
-the next edge. When Clarity-TSCH sits between the TSU and the radio, it
-passes the radio's tx_ready, tx_start and cca_abort to the TSU, and the
-TSU's TX valid and byte to the radio, without a flop, and takes at most
-1.25 ns through that path in each direction. The TSU's ports toward it then
-have these budgets, counted from the clock edge:
+the next edge, with 0.5 ns of hold on both. When Clarity-TSCH sits between
+the TSU and the radio, it passes the radio's tx_ready, tx_start and
+cca_abort to the TSU, and the TSU's TX valid and byte to the radio, through
+gates in at most 1.0 ns each way. Every net between the two blocks keeps
+0.25 ns for wire and clock skew, and its driver holds it at least 0.5 ns
+after the edge. The TSU's ports toward the TSCH block have these budgets,
+counted from the clock edge at the block:
 
 .. list-table::
    :header-rows: 1
 
    * - ports
-     - budget
+     - latest
+     - earliest
    * - ``radio_tsu_tx_ready``, ``radio_tsu_tx_start``,
        ``radio_tsu_cca_abort``
-     - arrive at most 5.0 ns after the edge
+     - arrive 5.0 ns after the edge
+     - change 0.25 ns after the edge
    * - ``tsu_radio_tx_valid``, ``tsu_radio_tx_data``
-     - valid at most 7.5 ns after the edge
+     - valid 7.5 ns after the edge
+     - change 0.5 ns after the edge
    * - ``tsu_tsch_network_time``, ``tsu_tsch_sync``, ``tsu_tsch_step``,
        ``tsu_tsch_sync_frame``
-     - valid at most 3.75 ns after the edge, the TSCH block's input budget
+     - valid 3.5 ns after the edge
+     - change 0.5 ns after the edge
 
-Keep the wire delay between the two blocks inside these figures.
-``syn/constraint.sdc`` states them.
+The wire between the blocks and the skew between their clock pins must stay
+within 0.25 ns. ``syn/constraint.sdc`` states these delays, and ``make pnr``
+lays the block out with them.
 
 Bring-up
 --------

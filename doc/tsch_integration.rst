@@ -76,17 +76,36 @@ Port timing
 The clock period is 12.5 ns. The radio's and the host's ports are budgeted
 at 30 % of the period (3.75 ns) outside the blocks, so an input arrives at
 most 3.75 ns after the clock edge and an output must be valid 3.75 ns before
-the next edge. The pass-through of the TSU's TX port takes at most 1.25 ns
-in each direction, from ``radio_tsch_tx_ready``, ``radio_tsch_tx_start``
-and ``radio_tsch_cca_abort`` to ``tsch_tsu_tx_ready``,
-``tsch_tsu_tx_start`` and ``tsch_tsu_cca_abort``, and from
-``tsu_tsch_tx_valid`` and ``tsu_tsch_tx_data`` to ``tsch_radio_tx_valid``
-and ``tsch_radio_tx_data``. The block's outputs toward the TSU are
-therefore valid at most 5.0 ns after the edge, and the TSU's TX valid and
-byte may reach the block up to 7.5 ns after it. The time port inputs
-(``tsu_tsch_*``) have the ordinary input budget of 3.75 ns. Keep the wire
-delay between the two blocks inside these figures. ``syn/constraint.sdc``
-states them.
+the next edge, with 0.5 ns of hold on both. The pass-through of the TSU's TX
+port takes at most 1.0 ns in each direction, from ``radio_tsch_tx_ready``,
+``radio_tsch_tx_start`` and ``radio_tsch_cca_abort`` to
+``tsch_tsu_tx_ready``, ``tsch_tsu_tx_start`` and ``tsch_tsu_cca_abort``,
+and from ``tsu_tsch_tx_valid`` and ``tsu_tsch_tx_data`` to
+``tsch_radio_tx_valid`` and ``tsch_radio_tx_data``. Every net between the
+two blocks keeps 0.25 ns for wire and clock skew, and its driver holds it at
+least 0.5 ns after the edge. The block's ports toward the TSU have these
+budgets, counted from the clock edge at the block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - latest
+     - earliest
+   * - ``tsch_tsu_tx_ready``, ``tsch_tsu_tx_start``, ``tsch_tsu_cca_abort``
+     - valid 4.75 ns after the edge
+     - change 0.5 ns after the edge
+   * - ``tsu_tsch_tx_valid``, ``tsu_tsch_tx_data``
+     - arrive 7.75 ns after the edge
+     - change 0.25 ns after the edge
+   * - ``tsu_tsch_network_time``, ``tsu_tsch_sync``, ``tsu_tsch_step``,
+       ``tsu_tsch_sync_frame``
+     - arrive 3.75 ns after the edge
+     - change 0.25 ns after the edge
+
+The wire between the blocks and the skew between their clock pins must stay
+within 0.25 ns. ``syn/constraint.sdc`` states these delays, and ``make pnr``
+lays the block out with them.
 
 Reset
 -----
