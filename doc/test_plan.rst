@@ -389,6 +389,13 @@ Corner cases
        ROOT_CHANGE, the table and the root are kept, and the fit after the
        relock steps and locks. A NODE_ID write while disabled sets no
        interrupt bit
+   * - test_shared_bus_other_slave
+     - 300 register accesses, each after zero to three transfers to another
+       slave on the same bus (psel low, penable high for one to three
+       cycles, random address, direction and data): every read as written
+       or at reset, the NT_LO snapshot and the local counter kept, and
+       prdata and pslverr zero and pready high in the other slave's access
+       phases
    * - test_lowered_limit_expires_at_once
      - SYNC_PERIOD lowered from 1,000 to 4 units about 11 units into a
        root's period: the next sync is requested in the cycle after the
@@ -590,10 +597,11 @@ a_relay_seq_newer, a_refusal_count, a_point_epoch and a_point_take_epoch.
 The harnesses assume only what the interface specification guarantees at
 the unit's inputs, with these exceptions and reductions:
 
-* cty_regs: the host follows APB3 (PENABLE only with PSEL, an access phase
-  after every setup phase and held until PREADY, address and data stable
-  through it) and starts an access only after reset. The checker asserts
-  the held access as a_access_held.
+* cty_regs: the host follows APB3 (an access phase after every setup
+  phase and held until PREADY, address and data stable through it) and
+  starts an access only after reset. PENABLE is free while PSEL is low, as
+  in the access phase of another slave on the same bus. The checker
+  asserts the held access as a_access_held.
 * cty_regress: cty_regress_alu is cut, so its test results (range checks,
   outlier, signs, worst slot) are free in every cycle. The proof covers
   every path the sequencer can take, but not the values of the rate, the
@@ -1249,6 +1257,12 @@ Top-level tests
    * - test_tsch[test_ram_window]
      - all 512 words written and read in random order, unaligned addresses,
        and the write and read waits of the RAM window
+   * - test_tsch[test_shared_bus_other_slave]
+     - 400 register and RAM window accesses, each after zero to three
+       transfers to another slave on the same bus (psel low, penable high
+       for one to three cycles, random address, direction and data): every
+       register and RAM word as written or at reset, and prdata and pslverr
+       zero in the other slave's access phases
    * - test_tsch[test_run_refused_without_sync]
      - RUN with the sync flag low gives RUN_REFUSED, CTRL.RUN back at 0,
        and nothing at START_TIME

@@ -134,7 +134,6 @@ module cty_regs_formal
   // Follow the APB3 master protocol
   always_comb begin
     if (!init_q && rst_n) begin
-      if (penable) assume (psel);
       if (setup_q) assume (access);
       if (access) assume (setup_q || (psel_q && penable_q && !response_q));
       if (rst_q && psel_q && penable_q && !response_q) assume (access);

@@ -9,7 +9,7 @@ if str(ROOT) not in sys.path:
     sys.path.insert(0, str(ROOT))
 
 import cocotb  # noqa: E402
-from cocotb.triggers import Timer  # noqa: E402
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer  # noqa: E402
 from fractions import Fraction  # noqa: E402
 
 from dv.model.crc import fcs_ok  # noqa: E402
@@ -1172,6 +1172,94 @@ async def test_ctrl_write_keeps_enable(dut):
     assert irq == 0, f"NODE_ID write while disabled raised IRQ_STATUS {irq:#x}"
     assert status["ROLE"] == ROLE_UNSYNCED, f"NODE_ID write while disabled: STATUS {status}"
     assert not node.radio.attempts, f"{len(node.radio.attempts)} frames offered"
+
+
+# Access phases of another slave on a shared bus
+SNAPSHOT_REGISTERS = ("NT_LO", "NT_HI", "LOCAL_LO", "LOCAL_HI")
+
+
+async def other_slave_transfer(node, rng, offsets):
+    """One transfer to another slave: psel stays low, penable is high for one to three cycles."""
+    dut, i = node.dut, node.index
+    dut.psel[i].value = 0
+    dut.penable[i].value = 0
+    dut.pwrite[i].value = rng.getrandbits(1)
+    if rng.random() < 0.7:
+        dut.paddr[i].value = rng.choice(offsets) | rng.randrange(4)
+    else:
+        dut.paddr[i].value = rng.randrange(0x1000)
+    dut.pwdata[i].value = rng.getrandbits(32)
+    await RisingEdge(node.clk)
+    dut.penable[i].value = 1
+    for _ in range(rng.randrange(1, 4)):
+        await FallingEdge(node.clk)
+        await ReadOnly()
+        outputs = (int(dut.prdata[i].value), int(dut.pslverr[i].value), int(dut.pready[i].value))
+        assert outputs == (0, 0, 1), (
+            f"prdata, pslverr, pready {outputs} in another slave's access phase at edge {node.last_edge() + 1}")
+        await RisingEdge(node.clk)
+    dut.penable[i].value = 0
+    dut.pwrite[i].value = 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_shared_bus_other_slave(dut):
+    """Cycles with psel low and penable high between this block's accesses change nothing and read zero."""
+    env, node = await start_node(dut, 331, 23.0, watchdog_cycles=200_000)
+    rng = random.Random(331)
+    offsets = [reg.offset for reg in REGISTERS.values()]
+    command_bits = place("ENABLE", 1) | place("RELOCK", 1)
+    writable = [name for name, reg in REGISTERS.items() if reg.access == "RW" and name != "CMP_CTRL"]
+    readable = [name for name in REGISTERS if name != "NT_LO"]
+    before = await node.snapshot()
+
+    # Take a snapshot that the other slave's NT_LO reads must leave alone
+    await node.cycles(1)
+    await node.apb_direct(REGISTERS["NT_LO"].offset)
+    local = node.local_at(node.last_edge(), before)
+    expected = {"NT_HI": (local << 16) >> 32, "LOCAL_LO": local & 0xFFFFFFFF, "LOCAL_HI": local >> 32}
+    dut._log.info("snapshot of local time %#x at edge %d", local, node.last_edge())
+
+    # Interleave own accesses with the other slave's transfers
+    counts = {"write": 0, "read": 0, "other": 0}
+    for _ in range(300):
+        for _ in range(rng.randrange(4)):
+            await other_slave_transfer(node, rng, offsets)
+            counts["other"] += 1
+        if rng.random() < 0.5:
+            name = rng.choice(writable)
+            data = rng.getrandbits(32) & ~(command_bits if name == "CTRL" else 0)
+            node.model.write(name, data)
+            _, error = await node.apb_direct(REGISTERS[name].offset, write=True, data=data)
+            assert not error, f"PSLVERR on a write of {name}"
+            counts["write"] += 1
+        else:
+            name = rng.choice(readable)
+            wanted = expected.get(name)
+            if wanted is None:
+                wanted = node.model.read(name)
+            if wanted is None:
+                wanted = REGISTERS[name].reset
+            value, error = await node.apb_direct(REGISTERS[name].offset)
+            assert not error and value == wanted, f"{name} reads {value:#x}, expected {wanted:#x}"
+            counts["read"] += 1
+    dut._log.info("%d writes and %d reads among %d transfers to another slave", counts["write"],
+                  counts["read"], counts["other"])
+
+    # Check every register, and that the local counter was never preset
+    for name in readable:
+        wanted = expected.get(name)
+        if wanted is None:
+            wanted = node.model.read(name)
+        if wanted is None:
+            wanted = REGISTERS[name].reset
+        value = await node.read_raw(REGISTERS[name].offset)
+        assert value == wanted, f"{name} reads {value:#x} at the end, expected {wanted:#x}"
+    after = await node.snapshot()
+    assert after.local == node.local_at(after.edge, before), (
+        f"local time {after.local:#x} at edge {after.edge}, expected {node.local_at(after.edge, before):#x}")
+    assert not node.radio.attempts and not node.radio.errors, "the radio saw a frame"
+    dut._log.info("registers, snapshot and local time unchanged by the other slave's transfers")
 
 
 # Flood timer after a lowered limit or a late eligibility

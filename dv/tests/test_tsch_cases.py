@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from dv.model.tsch.frames import DATA, Filter, build_frame, host_air_bytes, verdict, with_fcs
 from dv.model.tsch.queue import choose_cell, TxQueue
@@ -255,6 +255,100 @@ async def test_ram_kept_by_register_writes(dut):
         value = await node.ram_read(index)
         assert value == words[index], f"RAM word {index}: {value:#x}, expected {words[index]:#x}"
     env.check_clean()
+
+
+# Access phases of another slave on a shared bus
+async def other_slave_transfer(node, rng, addresses):
+    """One transfer to another slave: psel stays low, penable is high for one to three cycles."""
+    h = node.h
+    h["psel"].value = 0
+    h["penable"].value = 0
+    h["pwrite"].value = rng.getrandbits(1)
+    if rng.random() < 0.7:
+        h["paddr"].value = rng.choice(addresses) | rng.randrange(4)
+    else:
+        h["paddr"].value = rng.randrange(0x1000)
+    h["pwdata"].value = rng.getrandbits(32)
+    await RisingEdge(node.clk)
+    h["penable"].value = 1
+    # Leave pready unchecked, because the bus takes it only from the selected slave
+    for _ in range(rng.randrange(1, 4)):
+        await FallingEdge(node.clk)
+        await ReadOnly()
+        outputs = (int(h["prdata"].value), int(h["pslverr"].value))
+        assert outputs == (0, 0), \
+            f"prdata, pslverr {outputs} in another slave's access phase at edge {node.last_edge() + 1}"
+        await RisingEdge(node.clk)
+    h["penable"].value = 0
+    h["pwrite"].value = 0
+
+
+@cocotb.test(**TIMEOUT)
+async def test_shared_bus_other_slave(dut):
+    """Cycles with psel low and penable high between this block's accesses change nothing and read zero."""
+    env = await start_env(dut, seed=19)
+    node = env.nodes[0]
+    rng = random.Random(19)
+    ram_words = rng.sample(range(RAM_WORDS), 16)
+    addresses = [reg.offset for reg in REGISTERS.values()] + [0x800 + 4 * word for word in ram_words]
+    plain = [name for name, reg in REGISTERS.items() if reg.writable and not reg.command]
+    expected = {name: reg.reset | (1 << 2 if name == "STATUS" else 0) for name, reg in REGISTERS.items()}
+    ram = {}
+
+    # Write the RAM words first, each after a transfer to the other slave
+    await node.cycles(1)
+    for word in ram_words:
+        await other_slave_transfer(node, rng, addresses)
+        ram[word] = rng.getrandbits(32)
+        _, error, _ = await node.access(0x800 + 4 * word, True, ram[word], now=True)
+        assert not error, f"PSLVERR on a write of RAM word {word}"
+
+    # Interleave own accesses with the other slave's transfers
+    counts = {"write": 0, "read": 0, "other": 0}
+    for _ in range(400):
+        for _ in range(rng.randrange(4)):
+            await other_slave_transfer(node, rng, addresses)
+            counts["other"] += 1
+        kind = rng.random()
+        if kind < 0.3:
+            name = rng.choice(plain)
+            data = rng.getrandbits(32)
+            expected[name] = data & REGISTERS[name].writable
+            node.values[name] = data
+            _, error, _ = await node.access(REGISTERS[name].offset, True, data, now=True)
+            assert not error, f"PSLVERR on a write of {name}"
+            counts["write"] += 1
+        elif kind < 0.4:
+            word = rng.choice(ram_words)
+            ram[word] = rng.getrandbits(32)
+            _, error, _ = await node.access(0x800 + 4 * word, True, ram[word], now=True)
+            assert not error, f"PSLVERR on a write of RAM word {word}"
+            counts["write"] += 1
+        elif kind < 0.5:
+            word = rng.choice(ram_words)
+            value, error, _ = await node.access(0x800 + 4 * word, now=True)
+            assert not error and value == ram[word], f"RAM word {word} reads {value:#x}, expected {ram[word]:#x}"
+            counts["read"] += 1
+        else:
+            name = rng.choice(list(REGISTERS))
+            value, error, _ = await node.access(REGISTERS[name].offset, now=True)
+            assert not error and value == expected[name], \
+                f"{name} reads {value:#x}, expected {expected[name]:#x}"
+            counts["read"] += 1
+    dut._log.info("%d writes and %d reads among %d transfers to another slave", counts["write"], counts["read"],
+                  counts["other"])
+
+    # Check every register and RAM word at the end
+    for name, reg in REGISTERS.items():
+        value = await node.read_raw(reg.offset)
+        assert value == expected[name], f"{name} reads {value:#x} at the end, expected {expected[name]:#x}"
+    for word in ram_words:
+        value = await node.ram_read(word)
+        assert value == ram[word], f"RAM word {word} reads {value:#x} at the end, expected {ram[word]:#x}"
+    assert node.irq_value == 0 and not node.radio.attempts
+    env.check_clean()
+    dut._log.info("registers and RAM unchanged by the other slave's transfers")
+
 
 # Start
 @cocotb.test(**TIMEOUT)

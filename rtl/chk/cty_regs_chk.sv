@@ -80,7 +80,7 @@ module cty_regs_chk
 
   // APB master protocol
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) penable |-> psel && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) access |-> $past(
       psel && (!penable || !pready)
   ));
 
