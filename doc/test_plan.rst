@@ -1296,6 +1296,11 @@ Top-level tests
    * - test_tsch_queue[test_cca_busy_shared]
      - CCA busy at every attempt on a shared cell: BE, window and status
        against the model in every slot, then CCA_FAIL
+   * - test_tsch_queue[test_cca_abort_with_start]
+     - tx_start and cca_abort in one cycle on a shared cell with CCA_EN:
+       the abort wins with CCA_BUSY (BE, window and status against the
+       model in every slot), and the retry is sent and ends DONE with
+       RETRIES 1
    * - test_tsch_queue[test_csma_two_neighbors]
      - TSCH CSMA-CA with four frames to two neighbors on one shared cell,
        every attempt, BE and window against the model
@@ -1771,7 +1776,7 @@ cty_tsch_seq:
    * - a_send_fire
      - a frame started only in the cycle after a fired instant
    * - a_abort_not_on_air
-     - a frame withdrawn only before tx_start
+     - a frame withdrawn at the latest in the cycle of its tx_start
    * - a_cca_stable, a_rx_off_tx
      - tx_cca stable and rx_on low while the TX port is owned
    * - a_scan_rx

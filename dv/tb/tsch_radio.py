@@ -14,6 +14,8 @@ Radio(node)
     the CCA decision. start_delay: periods from the rise to tx_start.
     byte_periods: air time of one byte in the node's periods.
     busy_next(count): the next count CCAs find the channel busy.
+    abort_with_start: a busy CCA also gives tx_start, in the cycle of its
+    cca_abort.
     stall: None, or stall(edge) true to hold ready low in that cycle.
     attempts: list of TxAttempt. errors: protocol errors seen.
 Air
@@ -93,6 +95,7 @@ class Radio:
         self.start_delay = 40
         self.byte_periods = 8
         self.busy_count = 0
+        self.abort_with_start = False
         self.stall = None
         self.attempts = []
         self.errors = []
@@ -125,6 +128,7 @@ class Radio:
             offset = edge - attempt.rise_edge
             if attempt.busy:
                 abort = int(offset == self.cca_time)
+                start = abort if self.abort_with_start else 0
             else:
                 start = int(offset == self.start_delay)
                 frame = attempt.frame

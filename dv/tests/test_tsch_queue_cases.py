@@ -442,13 +442,17 @@ async def test_nack_rx_overflow(dut):
 
 
 def run_shared_model(queue, link, first_asn, slots, kind):
-    """Slot-by-slot plans of a slotframe of size 1 whose one link is link; every attempt gets kind."""
+    """Slot-by-slot plans of a slotframe of size 1 whose one link is link.
+
+    kind is the outcome of every attempt, or a list of the outcomes of the attempts in order.
+    """
+    outcomes = iter(kind) if isinstance(kind, list) else None
     history = []
     for asn in range(first_asn, first_asn + slots):
         plan, _ = prefetch([(0, link, 4)], queue)
         descriptor = plan.descriptor if plan.kind == "tx" else None
         if descriptor is not None:
-            queue.outcome(descriptor, kind, shared=link.shared)
+            queue.outcome(descriptor, kind if outcomes is None else next(outcomes), shared=link.shared)
         snapshot = {n: (queue.neighbors[n].be, queue.neighbors[n].window) for n in queue.neighbors}
         history.append((asn, descriptor, snapshot, [d.status_word() for d in queue.descriptors]))
     return history
@@ -485,6 +489,49 @@ async def test_cca_busy_shared(dut):
     assert attempts == expected, f"attempts {attempts}, model {expected}"
     expect_status(await desc_status(node, 0), DONE, CCA_FAIL, 4, what="final")
     assert not net.env.air.frames
+    net.env.check_clean()
+
+
+# cca_abort and tx_start in one cycle on a shared cell with CCA_EN
+@cocotb.test(**TIMEOUT)
+async def test_cca_abort_with_start(dut):
+    csma = Csma(min_be=1, max_be=3, max_retries=3)
+    net = await make_net(dut, 43, nodes=1, csma=csma_word(1, 3, 3))
+    node = net.nodes[0]
+    link = Link(0, tx=True, shared=True)
+    await node.set_slotframe(0, 1, [link])
+    await node.write("CCA_EN", 1)
+    node.radio.busy_next(1)
+    node.radio.abort_with_start = True
+    body = data_body(0x53, ADDR[0], ADDR[1], 30, random.Random(43), ar=False)
+    await queue_frame(node, 0, body, 2)
+    queue = TxQueue(csma=csma)
+    queue.queue(0, len(body), 2)
+    slots = 6
+    history = run_shared_model(queue, link, 0x120, slots, [CCA_BUSY, SENT])
+    await net.start(0x120)
+    for asn, descriptor, backoff, words in history:
+        await net.wait_slot(asn)
+        entry = await nbr_status(node, 2)
+        status = await node.read("DESC0_STATUS")
+        dut._log.info("ASN %#x: attempt %s, BE %d window %d, DESC0 %#x", asn, descriptor, entry["be"],
+                      entry["window"], status)
+        assert (entry["be"], entry["window"]) == backoff[2], \
+            f"ASN {asn:#x}: neighbor 2 BE/window {entry['be']}/{entry['window']}, model {backoff[2]}"
+        assert status == words[0], f"ASN {asn:#x}: DESC0_STATUS {status:#x}, model {words[0]:#x}"
+
+    # the first attempt ends by the abort, the retry goes on air
+    attempts = node.radio.attempts
+    first = attempts[0]
+    assert first.busy and first.abort_edge is not None and first.start_edge == first.abort_edge, \
+        f"first attempt: tx_start at edge {first.start_edge}, cca_abort at edge {first.abort_edge}"
+    seen = [(net.asn_at(node.nt_in_cycle(a.rise_edge)), a.cca, a.busy) for a in attempts]
+    planned = [asn for asn, descriptor, _, _ in history if descriptor is not None]
+    expected = [(asn, True, index == 0) for index, asn in enumerate(planned)]
+    assert seen == expected, f"attempts {seen}, model {expected}"
+    expect_status(await desc_status(node, 0), DONE, OK, 1, what="after the retry")
+    assert [f.psdu[:-2] for f in net.env.air.frames] == [body], "frames on air"
+    assert await node.irq_status() & irq_mask("TX_DONE"), "TX_DONE not raised"
     net.env.check_clean()
 
 

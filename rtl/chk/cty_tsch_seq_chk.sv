@@ -89,7 +89,7 @@ module cty_tsch_seq_chk
 
   a_abort_not_on_air :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      seq_tx_abort |-> !started && !radio_tsch_tx_start);
+      seq_tx_abort |-> !started);
 
   // Keep CCA stable and RX off while the TX port is owned
   a_cca_stable :
