@@ -1357,6 +1357,11 @@ Top-level tests
      - a start in the middle of a list, start indices too low, too high and
        above the count, and every range error of a link, each with
        SCHED_ERROR in the model's slot and the other slotframe running on
+   * - test_tsch_sched[test_size_zero_at_start]
+     - SF1_SIZE 0 with SF1_CTRL.ENABLE set beside a valid slotframe 0:
+       SCHED_ERROR within 512 cycles of the start command, SF_ACTIVE 0b01
+       with SF1_CTRL.ENABLE still set, and slotframe 0's rx_on windows
+       against the model for eight slots
    * - test_tsch_sched[test_changes_while_running]
      - an enable, a resize and an L change while running, against a node
        started with the new values
@@ -1726,8 +1731,8 @@ cty_tsch_sched:
    * - a_error_running, a_error_stops
      - SCHED_ERROR only for an active slotframe, which it stops
    * - a_counter_range, a_pointer_range, a_candidates
-     - the counter below SIZE, the pointer at most 32, at most the allowed
-       candidates
+     - the counter below a nonzero SIZE, the pointer at most 32, at most
+       the allowed candidates
 
 cty_tsch_slot:
 

@@ -392,6 +392,56 @@ async def test_start_index_and_range_errors(dut):
     env.check_clean()
 
 
+# SIZE 0 at the start
+@cocotb.test(**TIMEOUT)
+async def test_size_zero_at_start(dut):
+    """SF1_SIZE 0 with SF1_CTRL.ENABLE set beside a valid slotframe 0: SCHED_ERROR, and slotframe 0 runs alone."""
+    env = await start_env(dut, seed=37)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    hops = [3, 7, 11]
+    await node.set_hopping(hops)
+    size0, start_asn = 4, 0x2345
+    links0 = [Link(0, 1, rx=True), Link(2, 0, rx=True)]
+    links1 = [Link(0, 2, rx=True, neighbor=2)]
+    index0 = start_index(links0, start_asn % size0)
+    await node.set_slotframe(0, size0, links0, index0)
+    await node.set_slotframe(1, 0, links1, 0)
+    frames = Slotframes.start(start_asn, {0: (size0, [link.word() for link in links0], index0),
+                                          1: (0, [link.word() for link in links1], 0)}, hops, len(hops))
+    assert frames.walkers[0].error is None and frames.walkers[1].error == "SIZE 0"
+    await node.clear_irq()
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, TxQueue(), start_asn, start_time)
+    await node.start_schedule(start_asn, start_time)
+
+    # the setup ends with the error within 512 cycles of the start command
+    await node.wait_edge(node.access_edge + 1 + 512)
+    status = await node.irq_status()
+    active = await node.read("SF_ACTIVE")
+    dut._log.info("512 cycles after the start command: IRQ_STATUS %s, SF_ACTIVE %s", status_irqs(status),
+                  bin(active))
+    assert status == irq_mask("SCHED_ERROR"), f"IRQ_STATUS {status_irqs(status)} after the setup"
+    assert active == 0b01, f"SF_ACTIVE {active:#b} after the setup, expected 0b01"
+
+    # slotframe 0 runs on alone
+    slots = 8
+    await runner.run(slots)
+    asn, _ = runner.plan_slot()
+    await node.wait_nt(runner.begin(asn), 50)
+    rx_windows, _ = runner.check(asn)
+    status = await node.irq_status()
+    active = await node.read("SF_ACTIVE")
+    enable = await node.read("SF1_CTRL")
+    dut._log.info("%d slots: %d rx_on windows as the model, IRQ_STATUS %s, SF_ACTIVE %s, SF1_CTRL %#x",
+                  slots, rx_windows, status_irqs(status), bin(active), enable)
+    assert status == irq_mask("SCHED_ERROR", "STARTED"), f"IRQ_STATUS {status_irqs(status)} after {slots} slots"
+    assert active == 0b01, f"SF_ACTIVE {active:#b} after {slots} slots, expected 0b01"
+    assert enable == 1, f"SF1_CTRL reads {enable:#x}, SCHED_ERROR must leave ENABLE set"
+    await stop_schedule(node, tmpl)
+    env.check_clean()
+
+
 # Schedule changes while running
 @cocotb.test(**TIMEOUT)
 async def test_changes_while_running(dut):

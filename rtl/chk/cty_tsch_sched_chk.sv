@@ -113,9 +113,10 @@ module cty_tsch_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         sched_regs_error[sf] |=> !sched_regs_status.active[sf]);
 
+    // A SIZE of 0 is active until the frame check of its walk stops it
     a_counter_range :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        sched_regs_status.active[sf] |-> count_q[sf] < size_q[sf]);
+        sched_regs_status.active[sf] && (size_q[sf] != '0) |-> count_q[sf] < size_q[sf]);
 
     a_pointer_range :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
