@@ -389,6 +389,13 @@ Corner cases
        ROOT_CHANGE, the table and the root are kept, and the fit after the
        relock steps and locks. A NODE_ID write while disabled sets no
        interrupt bit
+   * - test_shared_bus_other_slave
+     - 300 register accesses, each after zero to three transfers to another
+       slave on the same bus (psel low, penable high for one to three
+       cycles, random address, direction and data): every read as written
+       or at reset, the NT_LO snapshot and the local counter kept, and
+       prdata and pslverr zero and pready high in the other slave's access
+       phases
    * - test_lowered_limit_expires_at_once
      - SYNC_PERIOD lowered from 1,000 to 4 units about 11 units into a
        root's period: the next sync is requested in the cycle after the
@@ -590,10 +597,11 @@ a_relay_seq_newer, a_refusal_count, a_point_epoch and a_point_take_epoch.
 The harnesses assume only what the interface specification guarantees at
 the unit's inputs, with these exceptions and reductions:
 
-* cty_regs: the host follows APB3 (PENABLE only with PSEL, an access phase
-  after every setup phase and held until PREADY, address and data stable
-  through it) and starts an access only after reset. The checker asserts
-  the held access as a_access_held.
+* cty_regs: the host follows APB3 (an access phase after every setup
+  phase and held until PREADY, address and data stable through it) and
+  starts an access only after reset. PENABLE is free while PSEL is low, as
+  in the access phase of another slave on the same bus. The checker
+  asserts the held access as a_access_held.
 * cty_regress: cty_regress_alu is cut, so its test results (range checks,
   outlier, signs, worst slot) are free in every cycle. The proof covers
   every path the sequencer can take, but not the values of the rate, the
@@ -1249,6 +1257,12 @@ Top-level tests
    * - test_tsch[test_ram_window]
      - all 512 words written and read in random order, unaligned addresses,
        and the write and read waits of the RAM window
+   * - test_tsch[test_shared_bus_other_slave]
+     - 400 register and RAM window accesses, each after zero to three
+       transfers to another slave on the same bus (psel low, penable high
+       for one to three cycles, random address, direction and data): every
+       register and RAM word as written or at reset, and prdata and pslverr
+       zero in the other slave's access phases
    * - test_tsch[test_run_refused_without_sync]
      - RUN with the sync flag low gives RUN_REFUSED, CTRL.RUN back at 0,
        and nothing at START_TIME
@@ -1282,6 +1296,11 @@ Top-level tests
    * - test_tsch_queue[test_cca_busy_shared]
      - CCA busy at every attempt on a shared cell: BE, window and status
        against the model in every slot, then CCA_FAIL
+   * - test_tsch_queue[test_cca_abort_with_start]
+     - tx_start and cca_abort in one cycle on a shared cell with CCA_EN:
+       the abort wins with CCA_BUSY (BE, window and status against the
+       model in every slot), and the retry is sent and ends DONE with
+       RETRIES 1
    * - test_tsch_queue[test_csma_two_neighbors]
      - TSCH CSMA-CA with four frames to two neighbors on one shared cell,
        every attempt, BE and window against the model
@@ -1338,6 +1357,11 @@ Top-level tests
      - a start in the middle of a list, start indices too low, too high and
        above the count, and every range error of a link, each with
        SCHED_ERROR in the model's slot and the other slotframe running on
+   * - test_tsch_sched[test_size_zero_at_start]
+     - SF1_SIZE 0 with SF1_CTRL.ENABLE set beside a valid slotframe 0:
+       SCHED_ERROR within 512 cycles of the start command, SF_ACTIVE 0b01
+       with SF1_CTRL.ENABLE still set, and slotframe 0's rx_on windows
+       against the model for eight slots
    * - test_tsch_sched[test_changes_while_running]
      - an enable, a resize and an L change while running, against a node
        started with the new values
@@ -1707,8 +1731,8 @@ cty_tsch_sched:
    * - a_error_running, a_error_stops
      - SCHED_ERROR only for an active slotframe, which it stops
    * - a_counter_range, a_pointer_range, a_candidates
-     - the counter below SIZE, the pointer at most 32, at most the allowed
-       candidates
+     - the counter below a nonzero SIZE, the pointer at most 32, at most
+       the allowed candidates
 
 cty_tsch_slot:
 
@@ -1757,7 +1781,7 @@ cty_tsch_seq:
    * - a_send_fire
      - a frame started only in the cycle after a fired instant
    * - a_abort_not_on_air
-     - a frame withdrawn only before tx_start
+     - a frame withdrawn at the latest in the cycle of its tx_start
    * - a_cca_stable, a_rx_off_tx
      - tx_cca stable and rx_on low while the TX port is owned
    * - a_scan_rx
