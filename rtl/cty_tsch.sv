@@ -95,6 +95,7 @@ module cty_tsch
   tx_req_t                               seq_tx_req;
   logic                                  seq_tx_abort;
   rx_context_t                           seq_rx_context;
+  logic                                  seq_rx_hold;
   seq_regs_events_t                      seq_regs_events;
 
   tx_status_t                            tx_seq_status;
@@ -268,6 +269,7 @@ module cty_tsch
       .tx_seq_status       (tx_seq_status),
       .rx_seq_event        (rx_seq_event),
       .seq_rx_context      (seq_rx_context),
+      .seq_rx_hold         (seq_rx_hold),
       .tsu_tsch_tx_valid   (tsu_tsch_tx_valid),
       .tsch_tsu_tx_start   (tsch_tsu_tx_start),
       .tsch_tsu_cca_abort  (tsch_tsu_cca_abort),
@@ -311,6 +313,7 @@ module cty_tsch
       .tsu_tsch_sync_frame  (tsu_tsch_sync_frame),
       .slot_all_state       (slot_all_state),
       .seq_rx_context       (seq_rx_context),
+      .seq_rx_hold          (seq_rx_hold),
       .radio_tsch_sfd       (radio_tsch_sfd),
       .radio_tsch_rx_valid  (radio_tsch_rx_valid),
       .radio_tsch_rx_phr    (radio_tsch_rx_phr),

@@ -21,6 +21,7 @@ module cty_tsch_rx
     input slot_state_t slot_all_state,
     /* verilator lint_on UNUSEDSIGNAL */
     input rx_context_t seq_rx_context,
+    input logic        seq_rx_hold,
 
     // Radio RX
     input logic              radio_tsch_sfd,
@@ -207,6 +208,8 @@ module cty_tsch_rx
   logic                            phr_short;
   logic                            psdu_byte;
   logic                            mac_byte;
+  logic                            src_byte;
+  logic                            src_held_byte;
   logic                            last_byte;
   logic                            complete;
   logic                            truncate;
@@ -429,13 +432,20 @@ module cty_tsch_rx
   );
 
   // Keep the source address, first byte lowest
+  // The bytes above the duplicate key are held for the sequencer's ACK.
+  always_comb begin
+    src_byte = mac_byte && (field_q == FIELD_SRC_ADDR);
+    src_held_byte = src_byte && !seq_rx_hold;
+  end
+
   for (genvar lane = 0; lane < ADDR_BYTES; lane++) begin : g_src
+    localparam logic HELD = lane >= SHORT_ADDR_W / BYTE_W;
     cty_gated_reg #(
         .WIDTH(BYTE_W)
     ) u_src (
         .clk(clk),
         .rst_n(rst_n),
-        .en   (mac_byte && (field_q == FIELD_SRC_ADDR) && (field_index_q[LANE_W-1:0] == LANE_W'(lane))),
+        .en((HELD ? src_held_byte : src_byte) && (field_index_q[LANE_W-1:0] == LANE_W'(lane))),
         .d(radio_tsch_rx_data),
         .q(src_q[BYTE_W*lane+:BYTE_W])
     );
@@ -594,9 +604,7 @@ module cty_tsch_rx
       ack_frame_2_q  <= 1'b0;
       ack_needed_2_q <= 1'b0;
       nack_2_q       <= 1'b0;
-      dst_ext_2_q    <= 1'b0;
       tc_2_q         <= 1'b0;
-      phr_len_2_q    <= '0;
       deliver_2_q    <= 1'b0;
       overflow_2_q   <= 1'b0;
       drop_2_q       <= 1'b0;
@@ -607,15 +615,24 @@ module cty_tsch_rx
       ack_frame_2_q <= end_1_q && ack_frame;
       ack_needed_2_q <= end_1_q && ack_request;
       nack_2_q <= end_1_q && ack_request && !duplicate && !buf_rx_writable;
-      dst_ext_2_q <= fc_q.src_mode == MODE_EXT;
       tc_2_q <= tc_seen_q;
-      phr_len_2_q <= length_q;
       deliver_2_q <= end_1_q && keep && !duplicate && buf_rx_writable;
       overflow_2_q <= end_1_q && keep && !duplicate && !buf_rx_writable;
       drop_2_q <= end_1_q && (!good_1_q || (!keep && !(header_ok && (fc_q.frame_type == TYPE_ACK))));
       record_2_q <= end_1_q && ack_request && !duplicate && buf_rx_writable;
     end
   end
+
+  // Register the ACK length and address mode, held for the sequencer's ACK
+  cty_gated_reg #(
+      .WIDTH(1 + PHR_LEN_W)
+  ) u_ack_held (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (!seq_rx_hold),
+      .d    ({fc_q.src_mode == MODE_EXT, length_q}),
+      .q    ({dst_ext_2_q, phr_len_2_q})
+  );
 
   // Present the sequencer events
   always_comb begin

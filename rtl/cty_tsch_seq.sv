@@ -37,6 +37,7 @@ module cty_tsch_seq
     input  rx_event_t   rx_seq_event,
     /* verilator lint_on UNUSEDSIGNAL */
     output rx_context_t seq_rx_context,
+    output logic        seq_rx_hold,
 
     // TSU frame strobes
     input  logic tsu_tsch_tx_valid,
@@ -126,9 +127,14 @@ module cty_tsch_seq
   logic                            done_seen_q;
   logic                            done_d;
   logic                            tx_end_q;
-  logic                            ended_q;
+
+  // Frame of the RX cell
+  logic         [      SPAN_W-1:0] sfd_q;
+  logic                            hold_q;
+  logic                            hold_d;
   logic                            nack_q;
-  logic                            ended_d;
+  logic         [       DSN_W-1:0] ack_dsn_q;
+  logic         [SHORT_ADDR_W-1:0] ack_dst_q;
 
   // Serial correction state
   logic         [CORR_COUNT_W-1:0] corr_count_q;
@@ -152,6 +158,10 @@ module cty_tsch_seq
   logic                            scan_listen;
   logic                            sfd;
   logic                            frame_end;
+  logic                            cell_frame;
+  logic                            cell_end;
+  logic                            cell_ended;
+  logic                            ack_hold;
   logic                            ack_match;
   logic                            lead_cca;
   logic                            corr_last;
@@ -187,6 +197,13 @@ module cty_tsch_seq
     scan_active = regs_seq_cfg.scan && !slot_all_state.running && !slot_all_state.pending;
     sfd = rx_seq_event.sfd;
     frame_end = rx_seq_event.end_frame;
+    // Only the first frame end after the SFD of the cell's frame is its own.
+    // A later frame is handled outside the cell.
+    cell_frame = (state_q == SEQ_RX_FRAME) || (state_q == SEQ_RX_CORR) ||
+        (state_q == SEQ_RX_ARM) || (state_q == SEQ_RX_LIMIT);
+    cell_end = cell_frame && frame_end && !hold_q;
+    cell_ended = hold_q || cell_end;
+    ack_hold = hold_q || (cell_end && rx_seq_event.ack_needed);
     ack_match = rx_seq_event.good && rx_seq_event.ack_frame &&
         (rx_seq_event.ack_dsn == tx_seq_status.dsn);
     lead_cca = current_q.shared && regs_seq_cfg.cca_enable;
@@ -197,13 +214,11 @@ module cty_tsch_seq
   // Subtract the SFD time from the expected SFD time, LSB first
   always_comb begin
     logic [SPAN_W-1:0] expected_span;
-    logic [SPAN_W-1:0] actual_span;
     logic              expected;
     logic              actual;
     expected_span = slot_seq_instant[SPAN_W-1:0];
-    actual_span = rx_seq_event.sfd_time[SPAN_W-1:0];
     expected = expected_span[corr_count_q];
-    actual = !actual_span[corr_count_q];
+    actual = !sfd_q[0];
     corr_bit = expected ^ actual ^ corr_carry_q;
     corr_carry = (expected && actual) || (expected && corr_carry_q) || (actual && corr_carry_q);
     corr_last = corr_count_q == CORR_COUNT_W'(SPAN_W - 1);
@@ -213,7 +228,6 @@ module cty_tsch_seq
   always_comb begin
     state_d = state_q;
     owner_d = owner_q;
-    ended_d = ended_q || frame_end;
     request = 1'b0;
     request_base = BASE_SLOT;
     request_offset = TS_NONE;
@@ -364,7 +378,6 @@ module cty_tsch_seq
         if (sfd) begin
           request = 1'b1;
           request_offset = TS_TX_OFFSET;
-          ended_d = 1'b0;
           state_d = SEQ_RX_FRAME;
         end else if (fire) begin
           state_d = SEQ_IDLE;
@@ -373,7 +386,7 @@ module cty_tsch_seq
 
       // Wait for the expected SFD instant, then form the correction
       SEQ_RX_FRAME: begin
-        if (frame_end && !rx_seq_event.ack_needed) state_d = SEQ_IDLE;
+        if (cell_end && !rx_seq_event.ack_needed) state_d = SEQ_IDLE;
         else if (fire) begin
           corr_start = 1'b1;
           state_d = SEQ_RX_CORR;
@@ -381,15 +394,15 @@ module cty_tsch_seq
       end
 
       SEQ_RX_CORR: begin
-        if (frame_end && !rx_seq_event.ack_needed) state_d = SEQ_IDLE;
+        if (cell_end && !rx_seq_event.ack_needed) state_d = SEQ_IDLE;
         else if (corr_last) state_d = SEQ_RX_ARM;
       end
 
       // Time the ACK, or bound the frame by MAX_TX
       SEQ_RX_ARM: begin
-        if (frame_end && !rx_seq_event.ack_needed) begin
+        if (cell_end && !rx_seq_event.ack_needed) begin
           state_d = SEQ_IDLE;
-        end else if (ended_d) begin
+        end else if (cell_ended) begin
           prepare = 1'b1;
           prepare_source = SOURCE_ACK;
           request = 1'b1;
@@ -407,7 +420,7 @@ module cty_tsch_seq
       end
 
       SEQ_RX_LIMIT: begin
-        if (frame_end) begin
+        if (cell_end) begin
           state_d = SEQ_IDLE;
           if (rx_seq_event.ack_needed) begin
             prepare = 1'b1;
@@ -523,6 +536,9 @@ module cty_tsch_seq
       load = 1'b1;
       state_d = SEQ_START;
     end
+
+    // Hold the cell frame's fields until its ACK is sent or dropped
+    hold_d = ack_hold && (state_d != SEQ_IDLE) && !load;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -534,7 +550,7 @@ module cty_tsch_seq
       started_q   <= 1'b0;
       done_seen_q <= 1'b0;
       tx_end_q    <= 1'b0;
-      ended_q     <= 1'b0;
+      hold_q      <= 1'b0;
     end else begin
       state_q <= state_d;
       owner_q <= owner_d;
@@ -547,15 +563,37 @@ module cty_tsch_seq
       started_q   <= !send && (owner_d != OWNER_NONE) && started_d;
       done_seen_q <= !send && (owner_d != OWNER_NONE) && done_d;
       tx_end_q    <= (state_q == SEQ_TX_SEND) && (tx_end_q || fire);
-      ended_q     <= ended_d;
+      hold_q      <= hold_d;
     end
   end
 
-  // Keep the NACK bit of the frame end, which the RX parser shows only then
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) nack_q <= 1'b0;
-    else if (frame_end) nack_q <= rx_seq_event.ack.nack;
-  end
+  // Keep the SFD time of the cell's frame
+  // The register trails the RX parser by a cycle, so at an sfd event it holds
+  // the SFD time of that frame even if the next SFD has come. It keeps the
+  // low bits only, which is all the instant service compares, and rotates
+  // once around while the correction reads it bit by bit.
+  cty_gated_reg #(
+      .WIDTH(SPAN_W)
+  ) u_sfd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en((state_q == SEQ_RX_CORR) || (!cell_frame && !((state_q == SEQ_RX_WINDOW) && sfd))),
+      .d    ((state_q == SEQ_RX_CORR) ? {sfd_q[0], sfd_q[SPAN_W-1:1]} : rx_seq_event.sfd_time[SPAN_W-1:0]),
+      .q(sfd_q)
+  );
+
+  // Keep the ACK fields that the next frame overwrites in the RX parser
+  // The parser holds the PHR length and the rest of the destination while
+  // seq_rx_hold is high.
+  cty_gated_reg #(
+      .WIDTH(1 + DSN_W + SHORT_ADDR_W)
+  ) u_ack (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (cell_end),
+      .d    ({rx_seq_event.ack.nack, rx_seq_event.ack.dsn, rx_seq_event.ack.dst[SHORT_ADDR_W-1:0]}),
+      .q    ({nack_q, ack_dsn_q, ack_dst_q})
+  );
 
   // Hold the plan of the next slot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -647,7 +685,7 @@ module cty_tsch_seq
       rx_on_q <= (state_d == SEQ_ACK_WINDOW) || (state_d == SEQ_ACK_RX) ||
           (state_d == SEQ_RX_WINDOW) || (state_d == SEQ_RX_LIMIT) ||
           (((state_d == SEQ_RX_FRAME) || (state_d == SEQ_RX_CORR) ||
-            (state_d == SEQ_RX_ARM)) && !ended_d);
+            (state_d == SEQ_RX_ARM)) && !cell_ended);
       if (load && next_valid_q && !next_drop_q && next_q.has_cell) channel_q <= next_channel_q;
       if (prepare) tx_cca_q <= (prepare_source != SOURCE_ACK) && lead_cca;
       slot_cut_q <= cut;
@@ -697,7 +735,7 @@ module cty_tsch_seq
     seq_slot_instant.valid = request;
     case (request_base)
       BASE_INSTANT: seq_slot_instant.base = slot_seq_instant;
-      BASE_SFD: seq_slot_instant.base = rx_seq_event.sfd_time;
+      BASE_SFD: seq_slot_instant.base = {slot_all_state.slot_start[NT_W-1:SPAN_W], sfd_q};
       default: seq_slot_instant.base = slot_all_state.slot_start;
     endcase
     seq_slot_instant.offset = request_offset;
@@ -714,9 +752,9 @@ module cty_tsch_seq
     seq_tx_req.send = send;
     seq_tx_req.source = prepare_source;
     seq_tx_req.desc = current_q.desc;
-    seq_tx_req.ack.dsn = rx_seq_event.ack.dsn;
+    seq_tx_req.ack.dsn = ack_dsn_q;
     seq_tx_req.ack.dst_ext = rx_seq_event.ack.dst_ext;
-    seq_tx_req.ack.dst = rx_seq_event.ack.dst;
+    seq_tx_req.ack.dst = {rx_seq_event.ack.dst[EXT_ADDR_W-1:SHORT_ADDR_W], ack_dst_q};
     seq_tx_req.ack.nack = nack_q;
     seq_tx_req.ack.corr_ticks = {{(NT_W - CORR_W) {corr_sign_q}}, corr};
   end
@@ -738,6 +776,7 @@ module cty_tsch_seq
   assign seq_rx_context.scan = scan_active;
   assign seq_rx_context.slotframe = cell_q && current_q.slotframe;
   assign seq_rx_context.channel = tsch_radio_channel;
+  assign seq_rx_hold = ack_hold;
   assign tsch_radio_tx_cca = tx_cca_q;
   assign seq_regs_events.slot_cut = slot_cut_q;
 

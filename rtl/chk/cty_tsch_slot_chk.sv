@@ -2,7 +2,9 @@
 
 module cty_tsch_slot_chk
   import cty_tsch_pkg::*;
-(
+#(
+    parameter int unsigned SEQ_CMP_W = 27
+) (
     input logic              clk,
     input logic              rst_n,
     input nt_t               tsu_tsch_network_time,
@@ -165,9 +167,11 @@ module cty_tsch_slot_chk
       slot_regs_events.started |-> slot_all_events.slot_start && slot_all_state.pending);
 
   // Fire the instant of the sequencer once it is reached, with its value
+  // Reached is judged in the comparator's own window, because an instant
+  // based on an SFD carries the low bits of that SFD time only.
   a_fire_reached :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      slot_seq_fire |-> !fire_diff[NT_W-1] && !tsu_tsch_step);
+      slot_seq_fire |-> !fire_diff[SEQ_CMP_W-1] && !tsu_tsch_step);
 
   a_fire_value :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -189,7 +193,9 @@ module cty_tsch_slot_chk
 
 endmodule
 
-bind cty_tsch_slot cty_tsch_slot_chk u_cty_tsch_slot_chk (
+bind cty_tsch_slot cty_tsch_slot_chk #(
+    .SEQ_CMP_W(SEQ_CMP_W)
+) u_cty_tsch_slot_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .tsu_tsch_network_time(tsu_tsch_network_time),

@@ -123,6 +123,7 @@ module cty_tsch_rx_tb
       .tsu_tsch_sync_frame  (sync_frame),
       .slot_all_state       (slot_state),
       .seq_rx_context       (slot_context),
+      .seq_rx_hold          (1'b0),
       .radio_tsch_sfd       (sfd),
       .radio_tsch_rx_valid  (rx_valid),
       .radio_tsch_rx_phr    (rx_phr),
