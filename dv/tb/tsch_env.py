@@ -130,6 +130,13 @@ class TschNode:
         self.offset = (self.offset + delta) & NT_MASK
         self.h["tb_nt_offset"].value = self.offset
 
+    async def step_in_cycle(self, cycle, delta):
+        """Step by delta so that tsu_tsch_step is high in the cycle that ends at edge cycle."""
+        if self.last_edge() > cycle - 2:
+            raise AssertionError(f"node {self.index}: cycle {cycle} too close for a step")
+        await self.wait_edge(cycle - 2)
+        self.step(delta)
+
     def tsu_owns(self):
         return False
 
@@ -246,6 +253,16 @@ class TschNode:
         self.apb_waits.append((offset, waits))
         self.apb_log.append((offset, waits, write))
         return result[0], result[1], waits
+
+    async def write_in_cycle(self, cycle, offset, value):
+        """Write with its access phase in the cycle that ends at edge cycle, so its command lands in cycle + 1."""
+        if self.last_edge() > cycle - 2:
+            raise AssertionError(f"node {self.index}: cycle {cycle} too close for an access")
+        await self.wait_edge(cycle - 2)
+        _, error, waits = await self.access(offset, True, value, now=True)
+        if error or waits or self.access_edge != cycle:
+            raise AssertionError(f"node {self.index}: write of {offset:#x} ended at edge {self.access_edge} "
+                                 f"with {waits} waits, PSLVERR {error}, not in cycle {cycle}")
 
     async def read_raw(self, offset):
         value, error, _ = await self.access(offset)

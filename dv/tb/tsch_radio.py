@@ -19,7 +19,8 @@ Radio(node)
 Air
     frames: every AirFrame that went on air. loss[(a, b)]: probability;
     drop_next(a, b), corrupt_next(a, b, byte_index, bit): one-shot faults.
-    inject(rx, psdu, channel, sfd_fs): a frame from a virtual sender.
+    inject(rx, psdu, channel, sfd_fs, forced=False): a frame from a virtual
+    sender; forced delivers it whatever the receiver's rx_on and channel.
     wait_frame(tx=None): the next frame whose SFD goes on air.
 TsuSource(node)
     offer(air_bytes): raises tsu_tsch_tx_valid with the PHR first.
@@ -263,7 +264,7 @@ class Air:
                 found.append(frame)
                 event.set()
 
-    def inject(self, rx, psdu, channel, sfd_fs, byte_periods=None):
+    def inject(self, rx, psdu, channel, sfd_fs, byte_periods=None, forced=False):
         """Deliver a frame from a virtual sender to node rx."""
         node = self.env.nodes[rx]
         byte_fs = (byte_periods or node.radio.byte_periods) * TICK_FS
@@ -272,7 +273,7 @@ class Air:
         frame.taken_fs = [sfd_fs] * len(frame.data)
         frame.end_fs = sfd_fs + len(frame.data) * byte_fs
         self.frames.append(frame)
-        node.rx.arrival(frame, None)
+        node.rx.arrival(frame, None, forced)
         return frame
 
     def byte_taken(self, frame, index):
@@ -305,6 +306,7 @@ class Reception:
     accepted: bool = False
     sfd_driven: bool = False
     strobes: list = field(default_factory=list)
+    forced: bool = False
 
 
 class RxDriver:
@@ -324,11 +326,11 @@ class RxDriver:
         self.current = None
         self.pending = []
 
-    def arrival(self, frame, corrupt):
+    def arrival(self, frame, corrupt, forced=False):
         node = self.node
         detect_fs = frame.sfd_fs + node.rx_latency_true * node.tick_fs
         edge = node.first_edge_at_or_after(detect_fs)
-        self.pending.append(Reception(frame, corrupt, edge))
+        self.pending.append(Reception(frame, corrupt, edge, forced=forced))
 
     def byte_ready(self, frame, index):
         pass
@@ -354,7 +356,7 @@ class RxDriver:
                 self.pending.remove(reception)
                 if reception.sfd_edge < edge:
                     continue
-                listening = radio.rx_on and radio.channel == reception.frame.channel
+                listening = reception.forced or (radio.rx_on and radio.channel == reception.frame.channel)
                 if not listening or self.current is not None or self.node.in_reset:
                     self.ignored.append(reception)
                     continue

@@ -615,6 +615,179 @@ async def test_steps_and_late_slots(dut):
     soft.check()
 
 
+# Start commands at the end of a schedule
+class StrobeLog:
+    """Cycles in which tsu_tsch_step is high and cycles in which tsch_host_irq rises."""
+
+    def __init__(self, node):
+        self.steps, self.irq_rises = [], []
+        self.previous_irq = 0
+        node.on_edge.append(self)
+
+    def __call__(self, node, edge):
+        if int(node.h["tsu_tsch_step"].value):
+            self.steps.append(edge)
+        if node.irq_value and not self.previous_irq:
+            self.irq_rises.append(edge)
+        self.previous_irq = node.irq_value
+
+
+START_IRQS = irq_mask("START_LATE", "RUN_REFUSED")
+ENDING_IRQS = {
+    "time loss": irq_mask("STARTED", "TIME_LOST"),
+    "stop at the slot end": irq_mask("STARTED"),
+    "step while pending": irq_mask("TIME_LOST"),
+    "stop while pending": 0,
+}
+
+
+async def start_after_end(dut, node, tmpl, strobes, rx_log, ending, offset, expect):
+    """End a schedule, then give a start command that lands offset cycles after the cycle that ends it.
+
+    The ending cycle is the step strobe's cycle for a step, the first cycle in
+    which the slot end is reached for a stop at the slot end, and the cycle in
+    which the stop command lands for a stop while pending. expect is "late",
+    "refused", "late or refused", "none" (no start command) or "start".
+    """
+    ctrl = REGISTERS["CTRL"].offset
+    await node.clear_irq()
+    start_asn = 0x1234
+    pending = ending.endswith("pending")
+    start_time = (node.nt_of_fs(now_fs()) + (3000 if pending else 4000)) & NT_MASK
+    await node.start_schedule(start_asn, start_time)
+    if ending == "step while pending":
+        await node.cycles(1000)
+    elif ending == "stop while pending":
+        # START_TIME is then 800 ticks ahead, before the first prefetch and below START_LEAD
+        await node.wait_nt(start_time, -800)
+    else:
+        await node.wait_nt(start_time, 5000)
+    state = await node.read("STATUS") & 3
+    assert state == (2 if pending else 1), f"STATUS {state:#b} before the {ending}, expected " \
+        f"{'PENDING' if pending else 'RUNNING'}"
+
+    # end the schedule
+    if ending in ("time loss", "step while pending"):
+        end = node.last_edge() + 12
+        delta = -20000 if expect == "start" else {"time loss": 500, "step while pending": 5000}[ending]
+        cocotb.start_soon(node.step_in_cycle(end, delta))
+    elif ending == "stop at the slot end":
+        await node.write("RUN", 0)
+        end = first_cycle_reached(node, tmpl.slot_start(start_time, start_asn, start_asn + 1))
+    else:
+        end = node.last_edge() + 12
+        await node.write_in_cycle(end - 1, ctrl, 0)
+    landing = end + offset
+    rises_before, rx_before = len(strobes.irq_rises), len(rx_log.rises)
+    await node.write_in_cycle(landing - 1, ctrl, 1)
+    await node.wait_edge(landing + 2)
+    dut._log.info("  %s in cycle %d, start command in cycle %d with START_TIME %d ticks ahead", ending, end,
+                  landing, signed48(start_time - node.nt_in_cycle(landing)))
+    if ending in ("time loss", "step while pending"):
+        assert end in strobes.steps, f"step strobe in cycles {strobes.steps[-3:]}, not in {end}"
+
+    # check the start command
+    problems = []
+    irq = await node.irq_status()
+    state = await node.read("STATUS") & 3
+    run = await node.read("CTRL") & 1
+    rises = [edge - landing for edge in strobes.irq_rises[rises_before:]]
+    seen = f"IRQ_STATUS {status_irqs(irq)}, STATUS {state:#b}, CTRL.RUN {run}, START_LATE or RUN_REFUSED " \
+        f"interrupt at landing {['%+d' % r for r in rises]}"
+    dut._log.info("  %s", seen)
+    if expect == "start":
+        if (irq & START_IRQS, state, run) != (0, 2, 1):
+            problems.append(f"expected PENDING with CTRL.RUN 1, {seen}")
+    else:
+        allowed = {"late": [irq_mask("START_LATE")], "refused": [irq_mask("RUN_REFUSED")],
+                   "late or refused": [irq_mask("START_LATE"), irq_mask("RUN_REFUSED")], "none": [0]}[expect]
+        events = [ENDING_IRQS[ending] | mask for mask in allowed]
+        if irq not in events or state != 0 or run != 0 or rises != ([] if expect == "none" else [1]):
+            names = " or ".join(",".join(status_irqs(e)) or "none" for e in events)
+            problems.append(f"expected {names} with the interrupt from landing +1, STATUS 0 and CTRL.RUN 0, "
+                            f"{seen}")
+
+    if expect == "start":
+        # the start is pending and runs from START_TIME
+        await node.wait_nt(start_time, 40)
+        state = await node.read("STATUS") & 3
+        irq = await node.irq_status()
+        if state != 1 or not irq & irq_mask("STARTED"):
+            problems.append(f"STATUS {state:#b} and IRQ_STATUS {status_irqs(irq)} at START_TIME, expected "
+                            "RUNNING and STARTED")
+        await node.wait_nt(tmpl.rx_close(start_time), 10)
+        rx = rx_log.rises[rx_before:]
+        open_edge = rise_edge(node, tmpl.rx_open(start_time))
+        if [edge for edge, _ in rx] != [open_edge]:
+            problems.append(f"rx_on rose at {[edge for edge, _ in rx]}, expected {open_edge} in the first slot")
+        await stop_schedule(node, tmpl)
+    else:
+        # nothing starts later
+        await node.clear_irq()
+        await node.cycles(2000)
+        irq = await node.irq_status()
+        state = await node.read("STATUS") & 3
+        if irq or state or rx_log.rises[rx_before:]:
+            problems.append(f"within 2,000 cycles after it: IRQ_STATUS {status_irqs(irq)}, STATUS {state:#b}, "
+                            f"rx_on rose at {[edge for edge, _ in rx_log.rises[rx_before:]]}")
+        if state:
+            await stop_schedule(node, tmpl)
+    node.values["CTRL"] &= ~1
+    await node.write("CTRL", node.values["CTRL"])
+    return problems
+
+
+async def start_after_end_cases(dut, seed, cases):
+    """Run start_after_end for each (ending, offset, expect) and fail at the end on any mismatch."""
+    env = await start_env(dut, seed=seed, ppm=[0])
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    await node.set_hopping([6])
+    await node.set_slotframe(0, 1, [Link(0, 0, rx=True)])
+    await node.write("IRQ_ENABLE", START_IRQS)
+    strobes = StrobeLog(node)
+    rx_log = EdgeLog(node)
+    only = os.environ.get("TSCH_CASES")
+    failures = []
+    for ending, offset, expect in cases:
+        name = f"{ending}, command at {offset:+d}, {expect}"
+        if only and not any(word in name for word in only.split(",")):
+            continue
+        dut._log.info("case %s", name)
+        problems = await start_after_end(dut, node, tmpl, strobes, rx_log, ending, offset, expect)
+        for problem in problems:
+            dut._log.error("case %s: %s", name, problem)
+            failures.append(f"{name}: {problem}")
+        if not problems:
+            dut._log.info("case %s passed", name)
+    dut._log.info("%d cases failed", len({f.split(':')[0] for f in failures}))
+    env.check_clean()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_start_after_time_loss(dut):
+    """A start command in each cycle after a step stops a running schedule, late and in time."""
+    await start_after_end_cases(dut, 52, [
+        ("time loss", 1, "none"), ("time loss", 2, "late"), ("time loss", 3, "late"), ("time loss", 4, "late"),
+        ("time loss", 2, "start")])
+
+
+@cocotb.test(**TIMEOUT)
+async def test_start_after_stop_or_cancel(dut):
+    """A start command in each cycle around a cancelled start and around a stop at a slot end."""
+    await start_after_end_cases(dut, 53, [
+        ("step while pending", 1, "none"), ("step while pending", 2, "late"),
+        ("step while pending", 3, "late"), ("step while pending", 4, "late"),
+        ("stop while pending", 2, "late"), ("stop while pending", 3, "late"),
+        ("stop while pending", 4, "late"),
+        # STATUS.RUNNING falls with the slot clock at the slot end, so a command in
+        # the cycle in which that end is reached may still find the schedule running
+        ("stop at the slot end", -1, "refused"), ("stop at the slot end", 0, "late or refused"),
+        ("stop at the slot end", 1, "late"), ("stop at the slot end", 2, "late"),
+        ("stop at the slot end", 3, "late")])
+
+
 # RUN cleared in each phase of a slot
 def unicast(dsn, payload_length=20):
     return build_frame(DATA, dsn=dsn, dst_pan=PAN, dst=ADDR[1], src=ADDR[0], ar=True,
