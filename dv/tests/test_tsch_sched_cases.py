@@ -538,6 +538,103 @@ async def test_bank_swap_and_active_write(dut):
     env.check_clean()
 
 
+async def walk_error_with_resize(dut, seed, disable):
+    """A resize written together with links that fail the walk of the next slot must not restart the slotframe.
+
+    In slot A the host writes links 2 to 7 into the active bank, the link
+    count 8 with START_INDEX for slot A + 2, and SIZE 8. The walk for slot
+    A + 1 still uses SIZE 2 and stops the slotframe on link 2. It must stay
+    stopped until the SF0_CTRL write with ENABLE 1 in slot B, and then run
+    at SIZE 8 from slot B + 2. With disable set, ENABLE 0 is written after
+    the error.
+    """
+    env = await start_env(dut, seed=seed)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    hops = [3, 9, 14, 1, 6, 11, 0, 12]
+    await node.set_hopping(hops)
+    links = [Link(k, 3 * k % 8, rx=True) for k in range(8)]
+    words = [link.word() for link in links]
+    start_asn = 0x3_0000_1000
+    await node.set_slotframe(0, 2, links[:2], start_index(links[:2], start_asn % 2))
+    frames = Slotframes.start(start_asn, {0: (2, words[:2], start_index(links[:2], start_asn % 2))}, hops, 8)
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, TxQueue(), start_asn, start_time)
+    await node.start_schedule(start_asn, start_time)
+    slot_a, slot_b = start_asn + 4, start_asn + 9
+    last = slot_b + 8
+    soft = Soft(dut._log)
+    for asn in range(start_asn, last):
+        if asn == slot_b + 2:
+            walker = Walker(8, words, start_index(links, asn % 8), 8)
+            walker.start(asn)
+            frames.walkers[0] = walker
+        runner.plan_slot()
+        begin = runner.begin(asn)
+        if asn == slot_a:
+            # write ahead of the walk for A + 1, which begins 192 cycles into slot A
+            await node.wait_nt(begin, 4)
+            walk_edge = first_cycle_reached(node, begin) + 192
+            for index in range(2, 8):
+                await node.ram_write(128 + index, words[index])
+            await node.write("SF0_LINKS", links_word(8, 0, start_index(links, (asn + 2) % 8)))
+            await node.write("SF0_SIZE", 8)
+            assert node.last_edge() < walk_edge - 8, \
+                f"writes of slot A ended at edge {node.last_edge()}, too close to the walk at {walk_edge}"
+            frames.walkers[0].links = list(words)
+            dut._log.info("ASN %#x: links 2 to 7, count 8 and SIZE 8 written", asn)
+        await node.wait_nt(begin, HOST_OFFSET)
+
+        # SF_ACTIVE once the walk for the next slot has begun
+        active = await node.read("SF_ACTIVE")
+        expected = int(asn < slot_a or asn > slot_b)
+        soft.expect(active == expected, f"ASN A{asn - slot_a:+d}: SF_ACTIVE {active}, expected {expected}")
+        if asn == slot_a:
+            status = await node.irq_status()
+            assert status >> 2 & 1, f"no SCHED_ERROR from the walk for A + 1, IRQ_STATUS {status_irqs(status)}"
+            await node.clear_irq()
+            if disable:
+                await node.write("SF0_CTRL", 0)
+                dut._log.info("ASN %#x: SF0_CTRL written with ENABLE 0 after the error", asn)
+        enable = await node.read("SF0_CTRL") & 1
+        expected = int(not disable or asn < slot_a or asn > slot_b)
+        soft.expect(enable == expected, f"ASN A{asn - slot_a:+d}: SF0_CTRL.ENABLE {enable}, expected {expected}")
+        if asn == slot_b:
+            await node.write("SF0_LINKS", links_word(8, 0, start_index(links, (asn + 2) % 8)))
+            await node.write("SF0_CTRL", 1)
+            dut._log.info("ASN %#x: SF0_CTRL written with ENABLE 1, slotframe 0 restarts at %#x", asn, asn + 2)
+    await node.wait_nt(runner.begin(last), 50)
+    kinds = [(asn - slot_a, plan.kind) for asn, plan in runner.plans]
+    dut._log.info("model cells from slot A: %s", [f"A{k:+d} {kind}" for k, kind in kinds if k >= -1])
+
+    # no cell of slotframe 0 while it is stopped
+    stopped = [asn for asn in range(slot_a + 1, slot_b + 2)
+               if any(rise_edge(node, runner.begin(asn)) <= edge < rise_edge(node, runner.begin(asn + 1))
+                      for edge, _ in runner.edges.rises)]
+    soft.expect(not stopped, f"rx_on rose in slots {[f'A{asn - slot_a:+d}' for asn in stopped]}, while "
+                f"slotframe 0 is stopped from A+1 to B+1 = A{slot_b + 1 - slot_a:+d}")
+    try:
+        runner.check(last)
+    except AssertionError as error:
+        soft.expect(False, f"cells against the model: {error}")
+    status = await node.irq_status()
+    soft.expect(not status >> 2 & 1, f"SCHED_ERROR raised again after slot A, IRQ_STATUS {status_irqs(status)}")
+    soft.check()
+    env.check_clean()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_walk_error_drops_resize(dut):
+    """A walk error drops a resize pending for its slotframe, which stays stopped until enabled again."""
+    await walk_error_with_resize(dut, 43, disable=False)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_walk_error_drops_resize_disabled(dut):
+    """The same with ENABLE 0 written after the error, which changes nothing until ENABLE 1."""
+    await walk_error_with_resize(dut, 44, disable=True)
+
+
 # Start and time
 @cocotb.test(**TIMEOUT)
 async def test_steps_and_late_slots(dut):
