@@ -730,6 +730,138 @@ async def test_ack_past_slot_end(dut):
     net.env.check_clean()
 
 
+# A broadcast right after the frame of an RX cell: the cell's frame keeps its Enhanced ACK
+WRITER_BUSY = 18
+
+
+async def cell_frame_and_follower(net, node, asn, body_a, body_b, gap):
+    """Frame A in the RX cell of slot asn and broadcast B with its SFD gap cycles after A's last byte.
+
+    Returns the list of mismatches against the specification.
+    """
+    tmpl, air = net.tmpl, net.env.air
+    psdu_a, psdu_b = with_fcs(body_a), with_fcs(body_b)
+    begin = net.slot_start(asn)
+    await node.wait_nt(begin, 100)
+    attempts = len(node.radio.attempts)
+
+    # A's SFD strobe 50 cycles after the RX open instant, bytes 8 cycles apart, B at one byte a cycle
+    open_cycle = first_cycle_reached(node, tmpl.rx_open(begin))
+    sfd_a = open_cycle + 50
+    last_a = sfd_a + tmpl.byte_ticks * (len(psdu_a) + 1)
+    frame_a = air.inject(0, psdu_a, 4, node.edge_time(sfd_a) - node.tick_fs // 4 - RX_LATENCY * node.tick_fs,
+                         byte_periods=tmpl.byte_ticks)
+    frame_b = None
+    if gap is not None:
+        frame_b = air.inject(0, psdu_b, 4, node.edge_time(last_a + gap) - node.tick_fs // 4
+                             - RX_LATENCY * node.tick_fs, byte_periods=1, forced=True)
+    await node.wait_nt(begin, 4500)
+
+    # frames driven as planned
+    problems = []
+    rx_a = next((r for r in node.rx.received if r.frame is frame_a), None)
+    rx_b = next((r for r in node.rx.received if r.frame is frame_b), None)
+    assert rx_a is not None and rx_a.sfd_edge == sfd_a and rx_a.strobes[-1][0] == last_a, \
+        f"frame A not driven with its SFD in cycle {sfd_a} and its last byte in {last_a}"
+    assert gap is None or rx_b is not None and rx_b.sfd_edge == last_a + gap \
+        and rx_b.strobes[0][0] == last_a + gap + 1, f"frame B not driven with its SFD in cycle {last_a + gap}"
+
+    # A's Enhanced ACK at A's nominal end + TS_TX_ACK_DELAY
+    sfd_time = (node.nt_in_cycle(sfd_a) - RX_LATENCY) & NT_MASK
+    end = tmpl.frame_end(sfd_time, len(psdu_a))
+    rise = first_cycle_reached(node, (tmpl.ack_sfd(end) - tmpl.tx_lead) & NT_MASK) + 2
+    correction = time_correction(tmpl.tx_sfd(begin), sfd_time, tmpl.us_ticks)
+    expected_ack = enhanced_ack(0x11, (0x0033).to_bytes(2, "little"), correction)
+    sent = node.radio.attempts[attempts:]
+    if len(sent) != 1:
+        problems.append(f"{len(sent)} frames sent, expected A's ACK alone")
+    if sent:
+        ack = sent[0]
+        psdu = ack.frame.psdu if ack.frame is not None else b""
+        sfd_error = float(node.ticks_of_fs(ack.frame.sfd_fs) - tmpl.ack_sfd(end)) if ack.frame else None
+        if ack.rise_edge != rise or psdu != expected_ack:
+            problems.append(f"ACK valid rose at A's last byte {ack.rise_edge - last_a:+d} with {psdu.hex()}, "
+                            f"expected {rise - last_a:+d} with {expected_ack.hex()} (DSN 0x11, to 0x0033, "
+                            f"correction {correction})")
+        elif abs(sfd_error) > 2:
+            problems.append(f"ACK SFD {sfd_error:+.1f} ticks from A's nominal end + TS_TX_ACK_DELAY")
+
+    # B gets a buffer only once the writer has finished A's delivery. The
+    # writer is busy until 18 cycles after A's last byte, so a PHR of B in
+    # cycle E + 18 or E + 19 may find it either way.
+    phr_b = gap + 1 if gap is not None else None
+    if phr_b is None:
+        b_delivered = [None]
+    elif phr_b <= WRITER_BUSY - 1:
+        b_delivered = [False]
+    elif phr_b <= WRITER_BUSY + 1:
+        b_delivered = [False, True]
+    else:
+        b_delivered = [True]
+    full = await node.read("RX_FULL")
+    irq = await node.irq_status()
+    overflow = bool(irq & irq_mask("RX_OVERFLOW"))
+    seen = {0x1: None if gap is None else False, 0x3: True}.get(full, "other")
+    if seen not in b_delivered or overflow != (seen is False) or irq & ~irq_mask("RX_READY", "RX_OVERFLOW") \
+            or not irq & irq_mask("RX_READY"):
+        names = {None: "no B", False: "B with RX_OVERFLOW", True: "B in buffer 1"}
+        problems.append(f"RX_FULL {full:#x} and IRQ_STATUS {irq:#x}, expected A in buffer 0 and "
+                        f"{' or '.join(names[d] for d in b_delivered)}")
+
+    # A delivered once with its metadata, B as a frame outside the cell
+    meta, data = await node.read_rx(0)
+    got = (data, meta["length"], meta["ack"], meta["nack"], meta["slotframe"], meta["channel"], meta["scan"],
+           meta["asn"], meta["sfd_time"])
+    if got != (body_a, len(body_a), 1, 0, 0, 4, 0, asn, sfd_time):
+        problems.append(f"buffer 0 {data.hex()} with {({k: v for k, v in meta.items() if k != 'words'})}, "
+                        f"expected A with ACK 1, ASN {asn:#x}, SFD_TIME {sfd_time:#x}")
+    if full & 2:
+        sfd_time_b = (node.nt_in_cycle(last_a + gap) - RX_LATENCY) & NT_MASK
+        meta, data = await node.read_rx(1)
+        got = (data, meta["ack"], meta["nack"], meta["channel"], meta["asn"], meta["sfd_time"])
+        if got != (body_b, 0, 0, 4, asn, sfd_time_b):
+            problems.append(f"buffer 1 {data.hex()} with {({k: v for k, v in meta.items() if k != 'words'})}, "
+                            f"expected B with ACK 0, ASN {asn:#x}, SFD_TIME {sfd_time_b:#x}")
+    await node.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+    await node.clear_irq()
+    return problems
+
+
+@cocotb.test(**TIMEOUT)
+async def test_ack_with_frame_after(dut):
+    """A broadcast whose SFD follows the last byte of an RX cell's frame by 1 to 24 cycles leaves its ACK alone."""
+    tmpl = template(lead=58)
+    net = await make_net(dut, 43, nodes=1, ppm=[0], tmpl=tmpl)
+    node = net.nodes[0]
+    await node.set_slotframe(0, 1, [Link(0, rx=True)])
+    rng = random.Random(43)
+    body_a = build_frame(DATA, dsn=0x11, dst_pan=PAN, dst=ADDR[0], src=0x0033, ar=True, version=2,
+                         payload=bytes(rng.getrandbits(8) for _ in range(19)))
+    body_b = build_frame(DATA, dsn=0x22, dst_pan=PAN, dst=0xFFFF, src=0x0044, version=2,
+                         payload=bytes(rng.getrandbits(8) for _ in range(12)))
+    rules = Filter(PAN, ADDR[0])
+    assert verdict(with_fcs(body_a), rules).needs_ack and not verdict(with_fcs(body_b), rules).needs_ack
+    start_asn = 0x900
+    await net.start(start_asn)
+    await net.wait_slot(start_asn, 100)
+    await node.clear_irq()
+
+    # check the bench on A alone
+    problems = await cell_frame_and_follower(net, node, start_asn + 1, body_a, body_b, None)
+    assert not problems, f"frame A alone: {'; '.join(problems)}"
+    dut._log.info("frame A alone: acknowledged and delivered")
+    failures = []
+    for index, gap in enumerate(range(1, 25)):
+        problems = await cell_frame_and_follower(net, node, start_asn + 2 + index, body_a, body_b, gap)
+        for problem in problems:
+            dut._log.error("B's SFD %d cycles after A's last byte: %s", gap, problem)
+        if not problems:
+            dut._log.info("B's SFD %d cycles after A's last byte: A acknowledged and delivered", gap)
+        failures += [f"gap {gap}: {problem}" for problem in problems]
+    assert not failures, "; ".join(failures)
+    net.env.check_clean()
+
+
 # A time step during the CCA of a frame: the busy CCA ends the frame, which goes after a restart
 @cocotb.test(**TIMEOUT)
 async def test_step_during_cca(dut):
