@@ -1181,9 +1181,11 @@ on its own cocotb clock, up to 200 ppm off. The Python environment
 (``dv/tb/tsch_env.py`` and ``dv/tb/tsch_radio.py``) gives every node an APB
 host, a radio that keeps the TX contract of the interface specification and
 counts its lead on the node's clock, an RX driver, the TSU's TX port, and
-an air model with channels, loss, corruption and CCA busy. Expected values
-come from ``dv/model/tsch``, which is written from the interface
-specification. At its end every top-level test fails on any contract error
+an air model with channels, loss, corruption and CCA busy. The host can
+put an APB access phase or a step strobe in a given cycle, and a frame can
+be delivered whatever rx_on, as by a radio that is still receiving.
+Expected values come from ``dv/model/tsch``, which is written from the
+interface specification. At its end every top-level test fails on any contract error
 that the radio model saw (rx_on and valid high together, the channel or
 tx_cca changing under valid, valid falling inside a frame or staying high
 after its end) and on any output high in reset.
@@ -1295,6 +1297,12 @@ Top-level tests
    * - test_tsch_queue[test_secured_frame_acked]
      - a secured frame with AR gets the unsecured Enhanced ACK and is
        delivered
+   * - test_tsch_queue[test_ack_with_frame_after]
+     - a frame with AR in an RX cell, followed by a broadcast whose SFD
+       comes 1 to 24 cycles after its last byte: the cell's frame gets its
+       Enhanced ACK in the cycle of its own nominal end with its own DSN,
+       source and time correction and is delivered once, and the broadcast
+       is delivered or raises RX_OVERFLOW by the buffer writer's busy time
    * - test_tsch_queue[test_not_sent_paths]
      - a frame locked by the prefetch, then a stop, a step or a sync loss:
        NOT_SENT, both descriptors QUEUED, the right interrupt, and both
@@ -1344,9 +1352,24 @@ Top-level tests
    * - test_tsch_sched[test_bank_swap_and_active_write]
      - a swap at the next counter 0, and a write of the active bank used
        from the next walk
+   * - test_tsch_sched[test_walk_error_drops_resize],
+       test_tsch_sched[test_walk_error_drops_resize_disabled]
+     - links, count and a resize written in one slot so that the next walk
+       fails on the old SIZE: the slotframe stays stopped, also after a
+       write of ENABLE 0, until ENABLE 1 is written, and then runs at the
+       new SIZE against the model
    * - test_tsch_sched[test_steps_and_late_slots]
      - a step while pending and while running, START_LEAD − 1 and
        START_LEAD, and slots whose successor has begun
+   * - test_tsch_sched[test_start_after_time_loss]
+     - a start command in each of the four cycles after a step that stops
+       a running schedule: the RUN bit lost to the block's clear, then
+       START_LATE with CTRL.RUN back at 0 and nothing started later, and a
+       normal start when the step puts START_TIME ahead
+   * - test_tsch_sched[test_start_after_stop_or_cancel]
+     - the same around a start cancelled by a step or a stop, and around
+       a stop at a slot end, where a command before the slot clock stops is
+       refused with RUN_REFUSED
    * - test_tsch_sched[test_run_cleared_each_phase]
      - RUN cleared before the prefetch, between it and the slot start,
        during TX and in the ACK window: the slot completes, the next plan
