@@ -1758,8 +1758,9 @@ cty_tsch_slot:
    * - a_started
      - STARTED only at the first slot start of a pending start
    * - a_fire_reached, a_fire_value, a_fire_once
-     - the instant service fires once, when its instant is reached and not
-       in a step cycle, with the value computed from the template
+     - the instant service fires once, when its instant is reached in the
+       comparator's 27-bit window and not in a step cycle, with the value
+       computed from the template
    * - a_mod_latency, a_mod_value
      - a modulo result 41 cycles after its request, equal to the remainder
 
@@ -1788,9 +1789,13 @@ cty_tsch_seq:
    * - a_tsu_start_routed, a_tsu_abort_routed
      - tx_start reaches the TSU only while it owns the port, and every
        radio abort or refusal of its frame reaches it
-   * - a_ack_fields_held, a_correction_inputs_held
-     - the RX event and the instant held while the ACK and the correction
-       are formed from them
+   * - a_ack_fields_taken, a_ack_fields_held
+     - the DSN, destination, NACK and PHR length of an Enhanced ACK are
+       those of the RX cell's frame from its end until the ACK is sent or
+       dropped, whatever frames follow
+   * - a_sfd_held, a_correction_inputs_held, a_correction_restored
+     - the SFD time of the RX cell's frame held from its sfd event, turned
+       once around by the correction, which keeps the instant it reads
 
 cty_tsch_tx:
 

@@ -164,7 +164,8 @@ no timer of its own. Every instant it needs goes through the instant service
 of the slot clock, one request at a time, and a new request cancels the one
 before it. A request is a one-cycle strobe whose base is the slot start, the
 instant that fired last (``slot_seq_instant``) or the SFD time of the frame
-being received.
+being received, which the sequencer keeps itself (see "Frame of an RX
+cell").
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +251,10 @@ A frame is done when the radio has given tx_start and the TX source has
 seen its last byte taken, in either order, or when the radio gives
 cca_abort before tx_start. Only the first frame whose SFD strobe comes while
 rx_on is high is handled in a window, and the first frame in an ACK window
-ends the wait.
+ends the wait. In an RX cell only the first frame end after the cell
+frame's sfd event moves the sequence. A later frame, even one whose SFD
+comes in the cycle after the cell frame's last byte, is left to the RX
+parser like any frame outside a cell.
 
 The sequencer acts on a fire of the instant service in the next cycle
 (``fire_q``). The slot clock withholds a fire in the cycle of a new request,
@@ -262,13 +266,57 @@ Time correction
 
 The correction is expected SFD minus the SFD time of the received frame.
 It is formed by a bit-serial subtractor, one bit a cycle, from the instant
-that fired and the SFD time that the RX parser holds. Both lie within
+that fired and the SFD time that the sequencer keeps. The kept SFD time
+rotates once around while the subtractor reads its lowest bit, so it is
+whole again for the ACK instant. Both lie within
 US_TICKS × (2\ :sup:`17` − 2) + RX_LATENCY ticks of the slot start, which is
 below 2\ :sup:`26`, so 27 bits give the exact difference and the subtractor
 takes 27 cycles. Only bits 19:0 are kept. A difference outside
 [−2\ :sup:`19`, 2\ :sup:`19` − 1] is clamped to that range, which saturates
 the correction in microseconds for every US_TICKS, and goes to the TX
 source sign-extended in ``ack_req_t.corr_ticks``.
+
+Frame of an RX cell
+~~~~~~~~~~~~~~~~~~~
+
+The RX parser overwrites its frame fields at the next SFD or PHR, which can
+come in the cycle after the last byte, while the Enhanced ACK of the cell's
+frame goes on air about TS_TX_ACK_DELAY later. The sequencer therefore keeps
+what the correction and the ACK read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - kept in
+     - from
+     - until
+   * - SFD time, bits 26:0
+     - the sequencer (27 flops)
+     - the sfd event of the cell's frame
+     - the request of the ACK valid instant, or the end of the cell
+   * - DSN, destination bits 15:0, NACK
+     - the sequencer (25 flops)
+     - the end event of the cell's frame
+     - the next end event of a cell's frame
+   * - PHR length, address mode, destination bits 63:16
+     - the RX parser, held by ``seq_rx_hold``
+     - the end event of the cell's frame
+     - the ACK is sent, cut or withheld
+
+Outside the RX cell's frame, the SFD time register loads the parser's
+``sfd_time`` in every cycle, so at an sfd event it holds the SFD time of
+that frame even when the next SFD has already come. An instant based on an
+SFD carries these 27 bits over the high bits of the slot start, because the
+instant service compares no more. ``seq_rx_hold`` is high from the end event
+of a cell frame that needs an ACK until the ACK is done or dropped. The
+parser needs its own DSN and the low 16 source bits for the duplicate test
+of the frames that follow, so those are copied rather than held.
+
+The checker asserts that the DSN, destination, NACK and PHR length of the
+ACK are those of the cell's frame from its end until the ACK is sent or
+dropped, that the SFD time is held from the sfd event, and that the
+correction turns it once around and keeps the instant it reads.
 
 Radio TX port
 ~~~~~~~~~~~~~
@@ -332,18 +380,15 @@ slotframe is that of the cell of the slot in progress, and 0 in a slot
 without a cell, in a slot that idles behind a frame still on air, and while
 the schedule is stopped.
 
-The sequencer relies on the RX parser to hold ``sfd_time`` from the SFD
-strobe to the next SFD strobe, and ``phr_len`` and the ACK fields other than
-NACK from the frame end to the next SFD strobe. The NACK bit is taken in the
-frame end cycle. The checker asserts these holds.
-
 Area
 ~~~~
 
-The sequencer's state is small (95 flops). Most of its logic is the 3:1
-multiplexer on the 48-bit request base and the two 27:1 bit selects of the
-serial subtractor, which replace a 48-bit subtractor that would not meet the
-cycle at the slow corner as a ripple chain.
+Synthesized alone, the unit takes 1,063 cells with 146 flops, and 3.4 ns of
+setup slack at the slow corner. Of the flops, 52 keep the frame of an RX
+cell. Most of its logic is the multiplexer on the 48-bit request base (3:1
+on the low 27 bits, 2:1 above them) and the 27:1 bit select of the expected
+instant in the serial subtractor, which replaces a 48-bit subtractor that
+would not meet the cycle at the slow corner as a ripple chain.
 
 cty_tsch_tx
 -----------
@@ -567,16 +612,23 @@ at E + 1 is seen.
      - valid
    * - ``sfd_time``
      - from the sfd strobe until the next SFD on the radio port
-   * - ``phr_len``, ``ack_dsn``, ``ack_nack``, ``ack_corr``, ``ack.dsn``,
-       ``ack.dst``, ``ack.dst_ext``
+   * - ``ack_dsn``, ``ack_nack``, ``ack_corr``, ``ack.dsn``, ``ack.dst``
+       bits 15:0
      - from end_frame until the next PHR on the radio port
+   * - ``phr_len``, ``ack.dst_ext``, ``ack.dst`` bits 63:16
+     - from end_frame until the next PHR on the radio port, and for as long
+       after it as ``seq_rx_hold`` is high
    * - ``good``, ``ack_frame``, ``ack_needed``, ``ack.nack``
      - in the end_frame cycle only
    * - ``ack.corr_ticks``
      - always 0, filled by the sequencer
 
 ``ack.nack`` is cleared by the TSU's sync report in its cycle, so a sync
-frame that needs an ACK is acknowledged with NACK clear.
+frame that needs an ACK is acknowledged with NACK clear. The sequencer
+raises ``seq_rx_hold`` while the Enhanced ACK of an RX cell's frame is
+pending. It stops only the PHR length, the address mode and the upper six
+source address bytes, which nothing else reads, so the frames that follow
+are decided, delivered and recorded as usual.
 
 Buffer writer
 ~~~~~~~~~~~~~
@@ -607,7 +659,7 @@ byte times can send a PHR within 19 cycles of the last byte before it.
 Area
 ~~~~
 
-Synthesis gives 1,780 cells, of which 398 are flops and 20 clock gates,
+Synthesis gives 1,769 cells, of which 398 are flops and 21 clock gates,
 with 4.2 ns of setup slack at the slow corner. The metadata register (107
 flops), the source address (64) and the SFD time (48) are the largest
 groups, followed by the byte lanes (32), the CRC and the frame control. Of
