@@ -589,6 +589,103 @@ async def test_bank_swap_and_active_write(dut):
     env.check_clean()
 
 
+async def walk_error_with_resize(dut, seed, disable):
+    """A resize written together with links that fail the walk of the next slot must not restart the slotframe.
+
+    In slot A the host writes links 2 to 7 into the active bank, the link
+    count 8 with START_INDEX for slot A + 2, and SIZE 8. The walk for slot
+    A + 1 still uses SIZE 2 and stops the slotframe on link 2. It must stay
+    stopped until the SF0_CTRL write with ENABLE 1 in slot B, and then run
+    at SIZE 8 from slot B + 2. With disable set, ENABLE 0 is written after
+    the error.
+    """
+    env = await start_env(dut, seed=seed)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    hops = [3, 9, 14, 1, 6, 11, 0, 12]
+    await node.set_hopping(hops)
+    links = [Link(k, 3 * k % 8, rx=True) for k in range(8)]
+    words = [link.word() for link in links]
+    start_asn = 0x3_0000_1000
+    await node.set_slotframe(0, 2, links[:2], start_index(links[:2], start_asn % 2))
+    frames = Slotframes.start(start_asn, {0: (2, words[:2], start_index(links[:2], start_asn % 2))}, hops, 8)
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, TxQueue(), start_asn, start_time)
+    await node.start_schedule(start_asn, start_time)
+    slot_a, slot_b = start_asn + 4, start_asn + 9
+    last = slot_b + 8
+    soft = Soft(dut._log)
+    for asn in range(start_asn, last):
+        if asn == slot_b + 2:
+            walker = Walker(8, words, start_index(links, asn % 8), 8)
+            walker.start(asn)
+            frames.walkers[0] = walker
+        runner.plan_slot()
+        begin = runner.begin(asn)
+        if asn == slot_a:
+            # write ahead of the walk for A + 1, which begins 192 cycles into slot A
+            await node.wait_nt(begin, 4)
+            walk_edge = first_cycle_reached(node, begin) + 192
+            for index in range(2, 8):
+                await node.ram_write(128 + index, words[index])
+            await node.write("SF0_LINKS", links_word(8, 0, start_index(links, (asn + 2) % 8)))
+            await node.write("SF0_SIZE", 8)
+            assert node.last_edge() < walk_edge - 8, \
+                f"writes of slot A ended at edge {node.last_edge()}, too close to the walk at {walk_edge}"
+            frames.walkers[0].links = list(words)
+            dut._log.info("ASN %#x: links 2 to 7, count 8 and SIZE 8 written", asn)
+        await node.wait_nt(begin, HOST_OFFSET)
+
+        # SF_ACTIVE once the walk for the next slot has begun
+        active = await node.read("SF_ACTIVE")
+        expected = int(asn < slot_a or asn > slot_b)
+        soft.expect(active == expected, f"ASN A{asn - slot_a:+d}: SF_ACTIVE {active}, expected {expected}")
+        if asn == slot_a:
+            status = await node.irq_status()
+            assert status >> 2 & 1, f"no SCHED_ERROR from the walk for A + 1, IRQ_STATUS {status_irqs(status)}"
+            await node.clear_irq()
+            if disable:
+                await node.write("SF0_CTRL", 0)
+                dut._log.info("ASN %#x: SF0_CTRL written with ENABLE 0 after the error", asn)
+        enable = await node.read("SF0_CTRL") & 1
+        expected = int(not disable or asn < slot_a or asn > slot_b)
+        soft.expect(enable == expected, f"ASN A{asn - slot_a:+d}: SF0_CTRL.ENABLE {enable}, expected {expected}")
+        if asn == slot_b:
+            await node.write("SF0_LINKS", links_word(8, 0, start_index(links, (asn + 2) % 8)))
+            await node.write("SF0_CTRL", 1)
+            dut._log.info("ASN %#x: SF0_CTRL written with ENABLE 1, slotframe 0 restarts at %#x", asn, asn + 2)
+    await node.wait_nt(runner.begin(last), 50)
+    kinds = [(asn - slot_a, plan.kind) for asn, plan in runner.plans]
+    dut._log.info("model cells from slot A: %s", [f"A{k:+d} {kind}" for k, kind in kinds if k >= -1])
+
+    # no cell of slotframe 0 while it is stopped
+    stopped = [asn for asn in range(slot_a + 1, slot_b + 2)
+               if any(rise_edge(node, runner.begin(asn)) <= edge < rise_edge(node, runner.begin(asn + 1))
+                      for edge, _ in runner.edges.rises)]
+    soft.expect(not stopped, f"rx_on rose in slots {[f'A{asn - slot_a:+d}' for asn in stopped]}, while "
+                f"slotframe 0 is stopped from A+1 to B+1 = A{slot_b + 1 - slot_a:+d}")
+    try:
+        runner.check(last)
+    except AssertionError as error:
+        soft.expect(False, f"cells against the model: {error}")
+    status = await node.irq_status()
+    soft.expect(not status >> 2 & 1, f"SCHED_ERROR raised again after slot A, IRQ_STATUS {status_irqs(status)}")
+    soft.check()
+    env.check_clean()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_walk_error_drops_resize(dut):
+    """A walk error drops a resize pending for its slotframe, which stays stopped until enabled again."""
+    await walk_error_with_resize(dut, 43, disable=False)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_walk_error_drops_resize_disabled(dut):
+    """The same with ENABLE 0 written after the error, which changes nothing until ENABLE 1."""
+    await walk_error_with_resize(dut, 44, disable=True)
+
+
 # Start and time
 @cocotb.test(**TIMEOUT)
 async def test_steps_and_late_slots(dut):
@@ -664,6 +761,179 @@ async def test_steps_and_late_slots(dut):
     assert len(log.rises) == rises
     env.check_clean()
     soft.check()
+
+
+# Start commands at the end of a schedule
+class StrobeLog:
+    """Cycles in which tsu_tsch_step is high and cycles in which tsch_host_irq rises."""
+
+    def __init__(self, node):
+        self.steps, self.irq_rises = [], []
+        self.previous_irq = 0
+        node.on_edge.append(self)
+
+    def __call__(self, node, edge):
+        if int(node.h["tsu_tsch_step"].value):
+            self.steps.append(edge)
+        if node.irq_value and not self.previous_irq:
+            self.irq_rises.append(edge)
+        self.previous_irq = node.irq_value
+
+
+START_IRQS = irq_mask("START_LATE", "RUN_REFUSED")
+ENDING_IRQS = {
+    "time loss": irq_mask("STARTED", "TIME_LOST"),
+    "stop at the slot end": irq_mask("STARTED"),
+    "step while pending": irq_mask("TIME_LOST"),
+    "stop while pending": 0,
+}
+
+
+async def start_after_end(dut, node, tmpl, strobes, rx_log, ending, offset, expect):
+    """End a schedule, then give a start command that lands offset cycles after the cycle that ends it.
+
+    The ending cycle is the step strobe's cycle for a step, the first cycle in
+    which the slot end is reached for a stop at the slot end, and the cycle in
+    which the stop command lands for a stop while pending. expect is "late",
+    "refused", "late or refused", "none" (no start command) or "start".
+    """
+    ctrl = REGISTERS["CTRL"].offset
+    await node.clear_irq()
+    start_asn = 0x1234
+    pending = ending.endswith("pending")
+    start_time = (node.nt_of_fs(now_fs()) + (3000 if pending else 4000)) & NT_MASK
+    await node.start_schedule(start_asn, start_time)
+    if ending == "step while pending":
+        await node.cycles(1000)
+    elif ending == "stop while pending":
+        # START_TIME is then 800 ticks ahead, before the first prefetch and below START_LEAD
+        await node.wait_nt(start_time, -800)
+    else:
+        await node.wait_nt(start_time, 5000)
+    state = await node.read("STATUS") & 3
+    assert state == (2 if pending else 1), f"STATUS {state:#b} before the {ending}, expected " \
+        f"{'PENDING' if pending else 'RUNNING'}"
+
+    # end the schedule
+    if ending in ("time loss", "step while pending"):
+        end = node.last_edge() + 12
+        delta = -20000 if expect == "start" else {"time loss": 500, "step while pending": 5000}[ending]
+        cocotb.start_soon(node.step_in_cycle(end, delta))
+    elif ending == "stop at the slot end":
+        await node.write("RUN", 0)
+        end = first_cycle_reached(node, tmpl.slot_start(start_time, start_asn, start_asn + 1))
+    else:
+        end = node.last_edge() + 12
+        await node.write_in_cycle(end - 1, ctrl, 0)
+    landing = end + offset
+    rises_before, rx_before = len(strobes.irq_rises), len(rx_log.rises)
+    await node.write_in_cycle(landing - 1, ctrl, 1)
+    await node.wait_edge(landing + 2)
+    dut._log.info("  %s in cycle %d, start command in cycle %d with START_TIME %d ticks ahead", ending, end,
+                  landing, signed48(start_time - node.nt_in_cycle(landing)))
+    if ending in ("time loss", "step while pending"):
+        assert end in strobes.steps, f"step strobe in cycles {strobes.steps[-3:]}, not in {end}"
+
+    # check the start command
+    problems = []
+    irq = await node.irq_status()
+    state = await node.read("STATUS") & 3
+    run = await node.read("CTRL") & 1
+    rises = [edge - landing for edge in strobes.irq_rises[rises_before:]]
+    seen = f"IRQ_STATUS {status_irqs(irq)}, STATUS {state:#b}, CTRL.RUN {run}, START_LATE or RUN_REFUSED " \
+        f"interrupt at landing {['%+d' % r for r in rises]}"
+    dut._log.info("  %s", seen)
+    if expect == "start":
+        if (irq & START_IRQS, state, run) != (0, 2, 1):
+            problems.append(f"expected PENDING with CTRL.RUN 1, {seen}")
+    else:
+        allowed = {"late": [irq_mask("START_LATE")], "refused": [irq_mask("RUN_REFUSED")],
+                   "late or refused": [irq_mask("START_LATE"), irq_mask("RUN_REFUSED")], "none": [0]}[expect]
+        events = [ENDING_IRQS[ending] | mask for mask in allowed]
+        if irq not in events or state != 0 or run != 0 or rises != ([] if expect == "none" else [1]):
+            names = " or ".join(",".join(status_irqs(e)) or "none" for e in events)
+            problems.append(f"expected {names} with the interrupt from landing +1, STATUS 0 and CTRL.RUN 0, "
+                            f"{seen}")
+
+    if expect == "start":
+        # the start is pending and runs from START_TIME
+        await node.wait_nt(start_time, 40)
+        state = await node.read("STATUS") & 3
+        irq = await node.irq_status()
+        if state != 1 or not irq & irq_mask("STARTED"):
+            problems.append(f"STATUS {state:#b} and IRQ_STATUS {status_irqs(irq)} at START_TIME, expected "
+                            "RUNNING and STARTED")
+        await node.wait_nt(tmpl.rx_close(start_time), 10)
+        rx = rx_log.rises[rx_before:]
+        open_edge = rise_edge(node, tmpl.rx_open(start_time))
+        if [edge for edge, _ in rx] != [open_edge]:
+            problems.append(f"rx_on rose at {[edge for edge, _ in rx]}, expected {open_edge} in the first slot")
+        await stop_schedule(node, tmpl)
+    else:
+        # nothing starts later
+        await node.clear_irq()
+        await node.cycles(2000)
+        irq = await node.irq_status()
+        state = await node.read("STATUS") & 3
+        if irq or state or rx_log.rises[rx_before:]:
+            problems.append(f"within 2,000 cycles after it: IRQ_STATUS {status_irqs(irq)}, STATUS {state:#b}, "
+                            f"rx_on rose at {[edge for edge, _ in rx_log.rises[rx_before:]]}")
+        if state:
+            await stop_schedule(node, tmpl)
+    node.values["CTRL"] &= ~1
+    await node.write("CTRL", node.values["CTRL"])
+    return problems
+
+
+async def start_after_end_cases(dut, seed, cases):
+    """Run start_after_end for each (ending, offset, expect) and fail at the end on any mismatch."""
+    env = await start_env(dut, seed=seed, ppm=[0])
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    await node.set_hopping([6])
+    await node.set_slotframe(0, 1, [Link(0, 0, rx=True)])
+    await node.write("IRQ_ENABLE", START_IRQS)
+    strobes = StrobeLog(node)
+    rx_log = EdgeLog(node)
+    only = os.environ.get("TSCH_CASES")
+    failures = []
+    for ending, offset, expect in cases:
+        name = f"{ending}, command at {offset:+d}, {expect}"
+        if only and not any(word in name for word in only.split(",")):
+            continue
+        dut._log.info("case %s", name)
+        problems = await start_after_end(dut, node, tmpl, strobes, rx_log, ending, offset, expect)
+        for problem in problems:
+            dut._log.error("case %s: %s", name, problem)
+            failures.append(f"{name}: {problem}")
+        if not problems:
+            dut._log.info("case %s passed", name)
+    dut._log.info("%d cases failed", len({f.split(':')[0] for f in failures}))
+    env.check_clean()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_start_after_time_loss(dut):
+    """A start command in each cycle after a step stops a running schedule, late and in time."""
+    await start_after_end_cases(dut, 52, [
+        ("time loss", 1, "none"), ("time loss", 2, "late"), ("time loss", 3, "late"), ("time loss", 4, "late"),
+        ("time loss", 2, "start")])
+
+
+@cocotb.test(**TIMEOUT)
+async def test_start_after_stop_or_cancel(dut):
+    """A start command in each cycle around a cancelled start and around a stop at a slot end."""
+    await start_after_end_cases(dut, 53, [
+        ("step while pending", 1, "none"), ("step while pending", 2, "late"),
+        ("step while pending", 3, "late"), ("step while pending", 4, "late"),
+        ("stop while pending", 2, "late"), ("stop while pending", 3, "late"),
+        ("stop while pending", 4, "late"),
+        # STATUS.RUNNING falls with the slot clock at the slot end, so a command in
+        # the cycle in which that end is reached may still find the schedule running
+        ("stop at the slot end", -1, "refused"), ("stop at the slot end", 0, "late or refused"),
+        ("stop at the slot end", 1, "late"), ("stop at the slot end", 2, "late"),
+        ("stop at the slot end", 3, "late")])
 
 
 # RUN cleared in each phase of a slot
