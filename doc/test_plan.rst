@@ -1469,11 +1469,16 @@ Unit tests
    * - test_tsch_sched_unit[test_change_running]
      - an enable, a resize, an L change in a slot start cycle, and a
        disable, each at slot A + 2
+   * - test_tsch_sched_unit[test_error_drops_change]
+     - a walk error with a resize pending, then ENABLE 0 and ENABLE 1 writes
    * - test_tsch_sched_unit[test_random_schedules]
      - random lists, sizes and starts
    * - test_tsch_sched_unit[test_start_and_stop]
      - START_LEAD − 1 and START_LEAD, a step while pending, a refusal with
        the sync flag low, SYNC_LOST, and a stop at the slot end
+   * - test_tsch_sched_unit[test_start_after_stop]
+     - start commands one and two cycles after a step, a stop at a slot end
+       and a cancelled start, checked against START_TIME
    * - test_tsch_sched_unit[test_instants]
      - the value and fire cycle of 40 random instants of the sequencer's
        instant service
@@ -1704,8 +1709,10 @@ cty_tsch_sched:
      - a chosen shared TX cell counts down the queues it serves
    * - a_prefetch_ready, a_ready_stop
      - a prefetch only when ready, and nothing ready or active after a stop
-   * - a_error_running, a_error_stops
-     - SCHED_ERROR only for an active slotframe, which it stops
+   * - a_error_running, a_error_stops, a_error_held
+     - SCHED_ERROR only for an active slotframe, which it stops until a
+       write of ENABLE 1 or a stop of the schedule, whatever change was
+       pending
    * - a_counter_range, a_pointer_range, a_candidates
      - the counter below SIZE, the pointer at most 32, at most the allowed
        candidates
@@ -1734,6 +1741,10 @@ cty_tsch_slot:
        instant
    * - a_started
      - STARTED only at the first slot start of a pending start
+   * - a_start_judged, a_start_lead, a_start_late_idle
+     - a start command is checked when it comes, or in the next cycle right
+       after a stop, START_LATE exactly when START_TIME − NT of that cycle is
+       below START_LEAD, and nothing pending after START_LATE
    * - a_fire_reached, a_fire_value, a_fire_once
      - the instant service fires once, when its instant is reached and not
        in a step cycle, with the value computed from the template

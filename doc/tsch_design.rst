@@ -790,10 +790,11 @@ comparator takes 27 bits, because a template product is below 2\ :sup:`24`
 ticks and the base of every request is a slot start, an SFD or an earlier
 instant of the slot, so its instants lie within 2\ :sup:`26` ticks. The
 event comparator also gives the lead check of a start command, from flags of
-START_TIME − NT at −1,023, −1,024 and −1,025 ticks. While the schedule is
-stopped and no instant of the sequencer is being computed, the event
-register follows START_TIME for this check. A stop drops a computation of
-the sequencer, whose slot has ended, so the register follows again at once.
+START_TIME − NT at −1,023, −1,024 and −1,025 ticks. The event register
+follows START_TIME for this check while the schedule is stopped and in the
+cycle of a stop, whatever the adder computes for the sequencer. In the first
+cycle after a stop the flags still describe the last slot event, so a start
+command in that cycle is held for one cycle.
 
 Each subtraction ripples its borrow over the bit propagates, which are kept
 as nets. Synthesis then maps each propagate to one XNOR cell, where its area
@@ -855,12 +856,14 @@ request restarts the computation.
 Modes and strobes
 ~~~~~~~~~~~~~~~~~
 
-The unit is stopped, pending or running. A start command reaches it in
-cycle R and is checked in this order: RUN_REFUSED while running or pending
-or with the sync flag low, TIME_LOST (as an event only) with a step strobe
-in R, START_LATE when START_TIME − NT of cycle R is below START_LEAD as a
-signed 32-bit value. Otherwise the start is pending from R + 1, with the
-ASN at START_ASN and the slot start at START_TIME.
+The unit is stopped, pending or running. A start command is checked in the
+cycle R in which it reaches the unit, or in the next cycle when it reaches
+the unit in the first cycle after a stop. It is checked in this order:
+RUN_REFUSED while running or pending or with the sync flag low, TIME_LOST
+(as an event only) with a step strobe in R, START_LATE when START_TIME − NT
+of cycle R is below START_LEAD as a signed 32-bit value. Otherwise the start
+is pending from R + 1, with the ASN at START_ASN and the slot start at
+START_TIME.
 
 .. list-table::
    :header-rows: 1
@@ -951,7 +954,9 @@ slotframe at once, with its candidates of the walk dropped. The other
 slotframe and the schedule go on. A size of 0, an L of 0 or above 16, or a
 link count above 32 stops the slotframe at its next walk in the same way. A
 slotframe stopped by an error starts again only with an ENABLE write of 1
-or a new start.
+or a new start. The error clears the enable that the slotframe's change
+record asks for, so a resize or disable still pending then takes effect on a
+stopped slotframe and leaves it stopped.
 
 A slotframe whose active bank has a link count of 0 keeps running: its
 counter increments and wraps, a pending bank swap takes effect at counter 0,

@@ -580,9 +580,11 @@ module cty_tsch_sched
         end
 
         // Enable wanted by the latest change
+        // An error clears it even while a change is pending, so that the
+        // change then applies to a stopped slotframe and leaves it stopped.
         if (setup_go || (change_sf[sf] && regs_sched_cmd.enable_write[sf]))
           enable_q[sf] <= regs_sched_cfg.slotframe[sf].enable;
-        else if (fail[sf] && !want_q[sf] && !have_q[sf] && !in_flight[sf]) enable_q[sf] <= 1'b0;
+        else if (fail[sf]) enable_q[sf] <= 1'b0;
 
         // Banks
         if (flip[sf]) bank_q[sf] <= !bank_q[sf];

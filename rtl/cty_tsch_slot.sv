@@ -62,7 +62,9 @@ module cty_tsch_slot
     PHASE_PRE,
     PHASE_PREFETCH,
     PHASE_NEXT,
-    PHASE_START
+    PHASE_START,
+    PHASE_ENDED,
+    PHASE_HELD
   } phase_e;
 
   typedef enum logic [1:0] {
@@ -188,6 +190,7 @@ module cty_tsch_slot
   logic                         active;
   logic                         event_reached;
   logic                         seq_reached;
+  logic                         run_command;
   logic                         run_idle;
   logic                         run_refused;
   logic                         run_step;
@@ -292,8 +295,12 @@ module cty_tsch_slot
     seq_reached = !seq_written_q && near_reached(seq_near_q, advance_one, advance_two);
 
     // Check a start command in order: refusal, step, lead
-    run_idle = regs_slot_cmd.run && !active;
-    run_refused = regs_slot_cmd.run && (active || !tsu_tsch_sync);
+    // The lead flags of the first cycle after a stop still describe the last
+    // slot event, so a start command in that cycle is held and checked in the
+    // next one.
+    run_command = (regs_slot_cmd.run && (phase_q != PHASE_ENDED)) || (phase_q == PHASE_HELD);
+    run_idle = run_command && !active;
+    run_refused = run_command && (active || !tsu_tsch_sync);
     run_step = run_idle && tsu_tsch_sync && tsu_tsch_step;
     run_late = run_idle && tsu_tsch_sync && !tsu_tsch_step &&
         near_reached(late_near_q, advance_one, advance_two);
@@ -325,17 +332,18 @@ module cty_tsch_slot
     endcase
 
     case (phase_q)
-      PHASE_IDLE:     if (run_ok) phase_d = PHASE_PRE;
-      PHASE_PRE:      if (slot_finish) phase_d = PHASE_PREFETCH;
-      PHASE_PREFETCH: if (prefetch_fire) phase_d = PHASE_NEXT;
-      PHASE_NEXT:     if (slot_finish) phase_d = PHASE_START;
-      PHASE_START:    if (slot_begin) phase_d = PHASE_PRE;
-      default:        phase_d = PHASE_IDLE;
+      PHASE_IDLE, PHASE_HELD: phase_d = run_ok ? PHASE_PRE : PHASE_IDLE;
+      PHASE_ENDED:            phase_d = regs_slot_cmd.run ? PHASE_HELD : PHASE_IDLE;
+      PHASE_PRE:              if (slot_finish) phase_d = PHASE_PREFETCH;
+      PHASE_PREFETCH:         if (prefetch_fire) phase_d = PHASE_NEXT;
+      PHASE_NEXT:             if (slot_finish) phase_d = PHASE_START;
+      PHASE_START:            if (slot_begin) phase_d = PHASE_PRE;
+      default:                phase_d = PHASE_IDLE;
     endcase
 
     if (stop_now) begin
       mode_d  = MODE_IDLE;
-      phase_d = PHASE_IDLE;
+      phase_d = PHASE_ENDED;
     end
 
     stopping_d = stopping_q;
@@ -503,11 +511,12 @@ module cty_tsch_slot
     asn_en = run_ok || (slot_begin && (mode_q == MODE_RUNNING));
     asn_d = run_ok ? regs_slot_cfg.start_asn : asn_q ^ asn_flips;
 
-    // Follow START_TIME while stopped and free, for the lead check of a start
+    // Follow START_TIME while stopped and in the stop cycle, for the lead
+    // check of a start
     // A slot job adds to the event register in place, because it holds the
     // slot start when the prefetch job begins and the prefetch instant when
     // the next slot start job begins.
-    following = !active && (job_q == JOB_NONE);
+    following = !active || stop_now;
     event_en = following || ((job_q == JOB_SLOT) && add_en);
     event_d = following ? regs_slot_cfg.start_time : sum;
 

@@ -5,8 +5,10 @@ module cty_tsch_sched_chk
 (
     input logic                                                     clk,
     input logic                                                     rst_n,
+    input logic          [    NUM_SLOTFRAMES-1:0]                   sf_enable,
     // Only the handshake, state and range fields of the transfers are checked
     /* verilator lint_off UNUSEDSIGNAL */
+    input sched_cmd_t                                               regs_sched_cmd,
     input slot_state_t                                              slot_all_state,
     input slot_events_t                                             slot_all_events,
     input mod_ans_t                                                 slot_sched_mod,
@@ -34,9 +36,18 @@ module cty_tsch_sched_chk
       .reset_seen(reset_seen)
   );
 
-  logic live;
+  logic                      live;
+  logic [NUM_SLOTFRAMES-1:0] error_stop_q;
 
   assign live = slot_all_state.running || slot_all_state.pending;
+
+  // Track the slotframes that an error stopped until a write of ENABLE 1 or a stop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) error_stop_q <= '0;
+    else
+      error_stop_q <= {NUM_SLOTFRAMES{live}} & (sched_regs_error |
+          (error_stop_q & ~(regs_sched_cmd.enable_write & sf_enable)));
+  end
 
   // The reset properties sample the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
@@ -122,6 +133,11 @@ module cty_tsch_sched_chk
         ptr_q[sf] <= LINK_COUNT_W'(LINKS_PER_BANK));
   end
 
+  // Keep a slotframe that an error stopped stopped, whatever change was pending
+  a_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (error_stop_q & sched_regs_status.active) == '0);
+
   a_candidates :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ncand_q <= ($clog2(
       CAND_MAX + 1
@@ -132,6 +148,8 @@ endmodule
 bind cty_tsch_sched cty_tsch_sched_chk u_cty_tsch_sched_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .regs_sched_cmd   (regs_sched_cmd),
+    .sf_enable        ({regs_sched_cfg.slotframe[1].enable, regs_sched_cfg.slotframe[0].enable}),
     .slot_all_state   (slot_all_state),
     .slot_all_events  (slot_all_events),
     .slot_sched_mod   (slot_sched_mod),

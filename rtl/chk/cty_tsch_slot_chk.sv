@@ -6,11 +6,13 @@ module cty_tsch_slot_chk
     input logic              clk,
     input logic              rst_n,
     input nt_t               tsu_tsch_network_time,
+    input logic              tsu_tsch_sync,
     input logic              tsu_tsch_step,
-    // Only the lengths that instants use are checked
+    // Only the lengths that instants use and the start command are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_cfg_t         regs_slot_cfg,
     input slot_regs_events_t slot_regs_events,
+    input slot_cmd_t         regs_slot_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input instant_req_t      seq_slot_instant,
     input logic              slot_seq_fire,
@@ -20,7 +22,9 @@ module cty_tsch_slot_chk
     input slot_state_t       slot_all_state,
     input slot_events_t      slot_all_events,
     input nt_t               event_q,
-    input logic              prefetch_fire
+    input logic              prefetch_fire,
+    input logic              run_idle,
+    input logic              run_refused
 );
 
   // Qualify the properties with a sampled reset
@@ -43,12 +47,18 @@ module cty_tsch_slot_chk
   nt_t                  start_diff_past;
   nt_t                  fire_diff;
   nt_t                  slot_length;
+  logic [         31:0] lead_diff;
+  logic                 lead_checked;
+  logic                 lead_short;
 
   always_comb begin
     start_diff = tsu_tsch_network_time - event_q;
     start_diff_past = time_past_q - event_q;
     fire_diff = tsu_tsch_network_time - slot_seq_instant;
     slot_length = NT_W'(regs_slot_cfg.us_ticks) * NT_W'(regs_slot_cfg.template.length);
+    lead_diff = regs_slot_cfg.start_time[31:0] - tsu_tsch_network_time[31:0];
+    lead_checked = run_idle && tsu_tsch_sync && !tsu_tsch_step && (lead_diff != 32'h8000_0000);
+    lead_short = $signed(lead_diff) < int'(START_LEAD);
   end
 
   always_ff @(posedge clk) begin
@@ -164,6 +174,20 @@ module cty_tsch_slot_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       slot_regs_events.started |-> slot_all_events.slot_start && slot_all_state.pending);
 
+  // Check every start command in its cycle, or in the next one right after a
+  // stop, against START_TIME and the network time of that cycle
+  a_start_judged :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_slot_cmd.run && !run_idle && !run_refused |=> run_idle);
+
+  a_start_lead :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lead_checked |-> slot_regs_events.start_late == lead_short);
+
+  a_start_late_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_regs_events.start_late |=> !slot_all_state.running && !slot_all_state.pending);
+
   // Fire the instant of the sequencer once it is reached, with its value
   a_fire_reached :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -193,7 +217,9 @@ bind cty_tsch_slot cty_tsch_slot_chk u_cty_tsch_slot_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .tsu_tsch_network_time(tsu_tsch_network_time),
+    .tsu_tsch_sync        (tsu_tsch_sync),
     .tsu_tsch_step        (tsu_tsch_step),
+    .regs_slot_cmd        (regs_slot_cmd),
     .regs_slot_cfg        (regs_slot_cfg),
     .seq_slot_instant     (seq_slot_instant),
     .slot_seq_fire        (slot_seq_fire),
@@ -204,5 +230,7 @@ bind cty_tsch_slot cty_tsch_slot_chk u_cty_tsch_slot_chk (
     .slot_all_events      (slot_all_events),
     .slot_regs_events     (slot_regs_events),
     .event_q              (event_q),
-    .prefetch_fire        (prefetch_fire)
+    .prefetch_fire        (prefetch_fire),
+    .run_idle             (run_idle),
+    .run_refused          (run_refused)
 );

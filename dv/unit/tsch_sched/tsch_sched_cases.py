@@ -117,6 +117,10 @@ class ScheduleModel:
         walker.active = False
         walker.restart = False
         self.errors.add((target, sf))
+        # The error drops any change of the slotframe still pending, so tests
+        # must not change it between the walk and the prefetch of the error
+        for changes in self.changes.values():
+            changes[:] = [c for c in changes if c[:2] != ("sf", sf)]
         if walker.swap_from is not None:
             walker.bank ^= 1
             walker.swap_from = None
@@ -943,6 +947,123 @@ async def test_change_running(dut):
     if int(dut.sf_active.value) != 0b10:
         bench.fail("slotframe 0 still running")
     bench.check()
+
+
+@cocotb.test()
+async def test_error_drops_change(dut):
+    """A walk error stops its slotframe for good, though a resize was pending."""
+    bench = Bench(dut, seed=17, stall=0.0)
+    await bench.start()
+    links = [Link(ts, 0, rx=True) for ts in range(8)]
+    bench.frames[0] = Frame(2, links[:2], start_index=0)
+    bench.frames[1] = Frame(1, enable=False)
+    await bench.write_bank(0, 0, links[:2])
+    await bench.run(40)
+    await bench.slots(2)
+
+    # Grow the active bank and the size in an even slot A, so the walk for
+    # A + 1 reads link 2 at the old size
+    await bench.wait_slot_start()
+    if bench.asn % 2 == 0:
+        await bench.wait_slot_start()
+    await bench.cycles(1)
+    slot = bench.asn
+    dut._log.info("resize in slot %d", slot)
+    await bench.write_bank(0, 0, links)
+    bench.frames[0].start_index = (slot + 2) % 8
+    bench.apply_config()
+    bench.change("size", 0, 8)
+    await bench.wait_prefetch()
+    if (slot + 1, 0) not in bench.errors:
+        bench.fail(f"no error in the walk for slot {slot + 1}: {bench.errors}")
+    await bench.slots(4)
+    if int(dut.sf_active.value) & 1:
+        bench.fail("the pending resize started the slotframe again")
+
+    # A write of ENABLE 0 matches SF_ACTIVE and changes nothing
+    bench.change("enable", 0, False)
+    await bench.slots(3)
+    if int(dut.sf_active.value) & 1:
+        bench.fail("slotframe 0 runs after ENABLE 0")
+
+    # A write of ENABLE 1 is an enable and restarts it at A + 2
+    await bench.wait_slot_start()
+    await bench.cycles(1)
+    bench.frames[0].start_index = (bench.asn + 2) % 8
+    bench.change("enable", 0, True)
+    await bench.slots(6)
+    if not int(dut.sf_active.value) & 1:
+        bench.fail("ENABLE 1 did not restart slotframe 0")
+    bench.check()
+
+
+@cocotb.test()
+async def test_start_after_stop(dut):
+    """A start command right after a stop is checked against START_TIME."""
+    bench = Bench(dut, seed=18, length=3000, stall=0.0, slow_time=0.0, fast_time=0.0)
+    await bench.start()
+    links = [Link(0, 0, rx=True)]
+    bench.frames[0] = Frame(1, links)
+    bench.frames[1] = Frame(1, enable=False)
+    await bench.write_bank(0, 0, links)
+
+    async def start_in(cycle, start_time, late_cycle):
+        """Give a start command in cycle; expect START_LATE in late_cycle, or a pending start."""
+        await bench.cycles(cycle - bench.now)
+        bench.start_asn = 90
+        bench.next_start = start_time
+        bench.model = ScheduleModel(bench.frames, bench.hop)
+        bench.model.start(90)
+        bench.pulse("cmd_run")
+        await bench.cycles(4)
+        late = [e[0] for e in bench.events if e[1] == "ev_start_late" and e[0] >= cycle]
+        pending = bool(int(dut.pending.value))
+        if late_cycle is None and (late or not pending):
+            bench.fail(f"start in {cycle} not pending: START_LATE in {late}")
+        if late_cycle is not None and (late != [late_cycle] or pending):
+            bench.fail(f"start in {cycle}: START_LATE in {late}, expected {late_cycle}, "
+                       f"pending {pending}")
+        if pending:
+            bench.pulse("cmd_stop")
+            await bench.cycles(3)
+
+    for runs_in in (2, 1):
+        dut._log.info("step in c, START_TIME 6,500 ticks behind, start command in c + %d",
+                      runs_in)
+        start_time = await bench.run(90)
+        while signed48(bench.nt_prev - start_time) < 5000:
+            await bench.wait_slot_start()
+        await bench.cycles(10)
+        bench.events = []
+        bench.pulse("nt_load")
+        bench.pulse("nt_value", (bench.nt_prev + 502) % NT_MOD, clear=False)
+        step = bench.now + 1
+        await start_in(step + runs_in, start_time, step + 2)
+        if (step, "ev_time_lost") not in bench.events:
+            bench.fail(f"no TIME_LOST in {step}: {bench.events}")
+        await bench.cycles(20)
+
+    for lead in (-4000, 2000):
+        dut._log.info("stop at a slot end, START_TIME %d ticks ahead, start command in c + 1",
+                      lead)
+        await bench.run(90)
+        await bench.slots(2)
+        start_time = (bench.next_start + lead) % NT_MOD
+        bench.set("start_time", start_time)
+        bench.events = []
+        bench.pulse("cmd_stop")
+        while not any(e[1] == "ev_stopped" for e in bench.events):
+            await bench.cycle()
+        end = bench.events[-1][0]
+        await start_in(end + 1, start_time, end + 2 if lead < 0 else None)
+        await bench.cycles(20)
+
+    dut._log.info("pending start cancelled in c, start command in c + 2")
+    start_time = await bench.run(90, lead=2000)
+    await bench.cycles(signed48(start_time - bench.nt_prev) - 1102)
+    bench.pulse("cmd_stop")
+    await start_in(bench.now + 2, start_time, None)
+    assert not bench.failures, "\n".join(bench.failures[:10])
 
 
 @cocotb.test()
