@@ -1368,8 +1368,8 @@ Top-level tests
        normal start when the step puts START_TIME ahead
    * - test_tsch_sched[test_start_after_stop_or_cancel]
      - the same around a start cancelled by a step or a stop, and around
-       a stop at a slot end, where a command before the slot clock stops is
-       refused with RUN_REFUSED
+       a stop at a slot end, where a command written before the slot clock
+       stops or in its last cycle is refused with RUN_REFUSED
    * - test_tsch_sched[test_run_cleared_each_phase]
      - RUN cleared before the prefetch, between it and the slot start,
        during TX and in the ACK window: the slot completes, the next plan
@@ -1500,8 +1500,9 @@ Unit tests
      - START_LEAD − 1 and START_LEAD, a step while pending, a refusal with
        the sync flag low, SYNC_LOST, and a stop at the slot end
    * - test_tsch_sched_unit[test_start_after_stop]
-     - start commands one and two cycles after a step, a stop at a slot end
-       and a cancelled start, checked against START_TIME
+     - start commands one cycle after a step or a stop at a slot end are
+       refused, and two cycles after a step, a stop at a slot end or a
+       cancelled start they are checked against START_TIME
    * - test_tsch_sched_unit[test_instants]
      - the value and fire cycle of 40 random instants of the sequencer's
        instant service
@@ -1661,9 +1662,9 @@ cty_tsch_regs:
      - PRDATA zero outside a read and on an error
    * - a_command_write, a_command_one_cycle
      - a command only in the cycle after a register write, for one cycle
-   * - a_run_stop, a_run_stopped, a_stop_running
-     - never start and stop together, start only while stopped, stop only
-       while running or pending
+   * - a_run_stop, a_run_cleared, a_stop_running
+     - never start and stop together, start only while CTRL.RUN reads 0,
+       stop only while running or pending
    * - a_queue_free
      - never QUEUE and FREE together
    * - a_irq_status
@@ -1764,10 +1765,10 @@ cty_tsch_slot:
        instant
    * - a_started
      - STARTED only at the first slot start of a pending start
-   * - a_start_judged, a_start_lead, a_start_late_idle
-     - a start command is checked when it comes, or in the next cycle right
-       after a stop, START_LATE exactly when START_TIME − NT of that cycle is
-       below START_LEAD, and nothing pending after START_LATE
+   * - a_start_refused, a_start_lead, a_start_late_idle
+     - a start command refused when the schedule ran or was pending in its
+       cycle or the one before, START_LATE exactly when START_TIME − NT of
+       its cycle is below START_LEAD, and nothing pending after START_LATE
    * - a_fire_reached, a_fire_value, a_fire_once
      - the instant service fires once, when its instant is reached and not
        in a step cycle, with the value computed from the template

@@ -792,9 +792,12 @@ instant of the slot, so its instants lie within 2\ :sup:`26` ticks. The
 event comparator also gives the lead check of a start command, from flags of
 START_TIME − NT at −1,023, −1,024 and −1,025 ticks. The event register
 follows START_TIME for this check while the schedule is stopped and in the
-cycle of a stop, whatever the adder computes for the sequencer. In the first
-cycle after a stop the flags still describe the last slot event, so a start
-command in that cycle is held for one cycle.
+cycle of a stop, whatever the adder computes for the sequencer, so the flags
+describe START_TIME from the second cycle after a stop. A start command in
+the first cycle after a stop was written while the schedule ran and is
+refused, so it never sees the flags of the last slot event. An exact check
+in that cycle would need the subtraction on the start path, which misses
+the clock by about 0.4 ns.
 
 Each subtraction ripples its borrow over the bit propagates, which are kept
 as nets. Synthesis then maps each propagate to one XNOR cell, where its area
@@ -856,13 +859,12 @@ request restarts the computation.
 Modes and strobes
 ~~~~~~~~~~~~~~~~~
 
-The unit is stopped, pending or running. A start command is checked in the
-cycle R in which it reaches the unit, or in the next cycle when it reaches
-the unit in the first cycle after a stop. It is checked in this order:
-RUN_REFUSED while running or pending or with the sync flag low, TIME_LOST
-(as an event only) with a step strobe in R, START_LATE when START_TIME − NT
-of cycle R is below START_LEAD as a signed 32-bit value. Otherwise the start
-is pending from R + 1, with the ASN at START_ASN and the slot start at
+The unit is stopped, pending or running. A start command reaches it in
+cycle R and is checked in this order: RUN_REFUSED while running or pending,
+in the first cycle after a stop, or with the sync flag low, TIME_LOST (as an
+event only) with a step strobe in R, START_LATE when START_TIME − NT of
+cycle R is below START_LEAD as a signed 32-bit value. Otherwise the start is
+pending from R + 1, with the ASN at START_ASN and the slot start at
 START_TIME.
 
 .. list-table::
@@ -910,8 +912,8 @@ stops the schedule in its own cycle.
 Area
 ~~~~
 
-Synthesized alone, the unit takes 2,237 cells with 344 flops and 9 clock
-gates, and 3.0 ns of setup slack at the slow corner. The five wide registers
+Synthesized alone, the unit takes 2,361 cells with 345 flops and 9 clock
+gates, and 2.9 ns of setup slack at the slow corner. The five wide registers
 (ASN, slot start, slot event, sequencer instant and the modulo's dividend)
 hold 224 of the flops. Of the logic, the two comparators take about 500
 cells, the modulo and the operand selection about 250 each and the adder
@@ -1044,7 +1046,7 @@ SYNC options, and it counts down the window of a waiting TSU frame.
 Area
 ~~~~
 
-Synthesized alone, the unit takes 2,179 cells with 258 flops and 12 clock
+Synthesized alone, the unit takes 2,185 cells with 258 flops and 12 clock
 gates, and 2.5 ns of setup slack at the slow corner. The counters, sizes and
 pending remainders of the two slotframes (96 flops), the candidates and the
 registered link word are the largest groups. About 35 cells are buffers on

@@ -1143,14 +1143,13 @@ frames that pass the filter are delivered with SCAN set, and no ACK is sent.
 Start
 ~~~~~
 
-A CTRL write with RUN = 1 while CTRL.RUN reads 0 is a start command. It is
-checked in the cycle in which it reaches the slot clock, except in the first
-cycle after the schedule stops (at a slot end, on a time loss or by a
-cancelled start). A start command that reaches the slot clock in that cycle
-is checked in the next one. In the cycle in which it is checked:
+A CTRL write with RUN = 1 while CTRL.RUN reads 0 is a start command. When it
+reaches the slot clock:
 
-1. If STATUS.RUNNING or STATUS.PENDING is set, or the sync flag is low, the
-   start is refused with RUN_REFUSED and CTRL.RUN returns to 0.
+1. If STATUS.RUNNING or STATUS.PENDING is set, or was set in the access
+   phase of the write, or the sync flag is low, the start is refused with
+   RUN_REFUSED and CTRL.RUN returns to 0. A start command written in the
+   cycle in which the schedule stops is therefore refused.
 2. If a step strobe is high in that cycle, TIME_LOST is raised and nothing
    starts.
 3. If (START_TIME − NT) as a signed value is below START_LEAD = 1,024
@@ -1159,7 +1158,7 @@ is checked in the next one. In the cycle in which it is checked:
    setup of the schedule runs.
 
 START_TIME must lie less than 2\ :sup:`31` ticks (26.8 s) from NT, ahead or
-behind, when the start command is checked. The block compares the
+behind, when the start command reaches the block. The block compares the
 low 32 bits of START_TIME − NT, so a START_TIME further away gives a result
 that is not specified. The join procedure of the integration guide keeps
 START_TIME within one slot and your software's delay of NT.

@@ -62,9 +62,7 @@ module cty_tsch_slot
     PHASE_PRE,
     PHASE_PREFETCH,
     PHASE_NEXT,
-    PHASE_START,
-    PHASE_ENDED,
-    PHASE_HELD
+    PHASE_START
   } phase_e;
 
   typedef enum logic [1:0] {
@@ -146,6 +144,7 @@ module cty_tsch_slot
   logic         [   STEP_W-1:0] step_d;
   logic                         stopping_q;
   logic                         stopping_d;
+  logic                         ended_q;
   logic                         prefetch_q;
   logic                         start_check_q;
   logic                         event_written_q;
@@ -190,7 +189,6 @@ module cty_tsch_slot
   logic                         active;
   logic                         event_reached;
   logic                         seq_reached;
-  logic                         run_command;
   logic                         run_idle;
   logic                         run_refused;
   logic                         run_step;
@@ -295,12 +293,11 @@ module cty_tsch_slot
     seq_reached = !seq_written_q && near_reached(seq_near_q, advance_one, advance_two);
 
     // Check a start command in order: refusal, step, lead
-    // The lead flags of the first cycle after a stop still describe the last
-    // slot event, so a start command in that cycle is held and checked in the
-    // next one.
-    run_command = (regs_slot_cmd.run && (phase_q != PHASE_ENDED)) || (phase_q == PHASE_HELD);
-    run_idle = run_command && !active;
-    run_refused = run_command && (active || !tsu_tsch_sync);
+    // A command written while the schedule still ran or was pending is
+    // refused in the first cycle after the stop as well, where the lead
+    // flags still describe the last slot event.
+    run_idle = regs_slot_cmd.run && !active && !ended_q;
+    run_refused = regs_slot_cmd.run && (active || ended_q || !tsu_tsch_sync);
     run_step = run_idle && tsu_tsch_sync && tsu_tsch_step;
     run_late = run_idle && tsu_tsch_sync && !tsu_tsch_step &&
         near_reached(late_near_q, advance_one, advance_two);
@@ -332,18 +329,17 @@ module cty_tsch_slot
     endcase
 
     case (phase_q)
-      PHASE_IDLE, PHASE_HELD: phase_d = run_ok ? PHASE_PRE : PHASE_IDLE;
-      PHASE_ENDED:            phase_d = regs_slot_cmd.run ? PHASE_HELD : PHASE_IDLE;
-      PHASE_PRE:              if (slot_finish) phase_d = PHASE_PREFETCH;
-      PHASE_PREFETCH:         if (prefetch_fire) phase_d = PHASE_NEXT;
-      PHASE_NEXT:             if (slot_finish) phase_d = PHASE_START;
-      PHASE_START:            if (slot_begin) phase_d = PHASE_PRE;
-      default:                phase_d = PHASE_IDLE;
+      PHASE_IDLE:     if (run_ok) phase_d = PHASE_PRE;
+      PHASE_PRE:      if (slot_finish) phase_d = PHASE_PREFETCH;
+      PHASE_PREFETCH: if (prefetch_fire) phase_d = PHASE_NEXT;
+      PHASE_NEXT:     if (slot_finish) phase_d = PHASE_START;
+      PHASE_START:    if (slot_begin) phase_d = PHASE_PRE;
+      default:        phase_d = PHASE_IDLE;
     endcase
 
     if (stop_now) begin
       mode_d  = MODE_IDLE;
-      phase_d = PHASE_ENDED;
+      phase_d = PHASE_IDLE;
     end
 
     stopping_d = stopping_q;
@@ -356,6 +352,7 @@ module cty_tsch_slot
       mode_q          <= MODE_IDLE;
       phase_q         <= PHASE_IDLE;
       stopping_q      <= 1'b0;
+      ended_q         <= 1'b0;
       prefetch_q      <= 1'b0;
       start_check_q   <= 1'b0;
       event_written_q <= 1'b0;
@@ -363,6 +360,7 @@ module cty_tsch_slot
       mode_q          <= mode_d;
       phase_q         <= phase_d;
       stopping_q      <= stopping_d;
+      ended_q         <= stop_now;
       event_written_q <= event_en;
       // Delay the prefetch by one cycle, to P = c + 1; a stop that arrives
       // before P withdraws it, and a step in P drops it

@@ -879,9 +879,10 @@ async def test_start_after_stop_or_cancel(dut):
         ("stop while pending", 2, "late"), ("stop while pending", 3, "late"),
         ("stop while pending", 4, "late"),
         # STATUS.RUNNING falls with the slot clock at the slot end, so a command in
-        # the cycle in which that end is reached may still find the schedule running
+        # the cycle in which that end is reached may still find the schedule running,
+        # and one written in that cycle is refused
         ("stop at the slot end", -1, "refused"), ("stop at the slot end", 0, "late or refused"),
-        ("stop at the slot end", 1, "late"), ("stop at the slot end", 2, "late"),
+        ("stop at the slot end", 1, "refused"), ("stop at the slot end", 2, "late"),
         ("stop at the slot end", 3, "late")])
 
 

@@ -16,6 +16,7 @@ module cty_tsch_regs_chk
     input logic                  pready,
     input logic                  pslverr,
     input logic                  regs_host_irq,
+    input logic                  run_q,
 
     // Only the strobes of the commands are checked, not their payload
     /* verilator lint_off UNUSEDSIGNAL */
@@ -165,9 +166,9 @@ module cty_tsch_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(regs_slot_cmd.run && regs_slot_cmd.stop));
 
-  a_run_stopped :
+  a_run_cleared :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) regs_slot_cmd.run |-> $past(
-      !slot_all_state.running && !slot_all_state.pending
+      !run_q
   ));
 
   a_stop_running :
@@ -224,6 +225,7 @@ bind cty_tsch_regs cty_tsch_regs_chk #(
     .pready           (pready),
     .pslverr          (pslverr),
     .regs_host_irq    (regs_host_irq),
+    .run_q            (run_q),
     .regs_slot_cmd    (regs_slot_cmd),
     .regs_sched_cmd   (regs_sched_cmd),
     .regs_txq_desc_cmd(regs_txq_desc_cmd),

@@ -22,9 +22,7 @@ module cty_tsch_slot_chk
     input slot_state_t       slot_all_state,
     input slot_events_t      slot_all_events,
     input nt_t               event_q,
-    input logic              prefetch_fire,
-    input logic              run_idle,
-    input logic              run_refused
+    input logic              prefetch_fire
 );
 
   // Qualify the properties with a sampled reset
@@ -47,6 +45,8 @@ module cty_tsch_slot_chk
   nt_t                  start_diff_past;
   nt_t                  fire_diff;
   nt_t                  slot_length;
+  logic                 live;
+  logic                 live_q;
   logic [         31:0] lead_diff;
   logic                 lead_checked;
   logic                 lead_short;
@@ -56,8 +56,10 @@ module cty_tsch_slot_chk
     start_diff_past = time_past_q - event_q;
     fire_diff = tsu_tsch_network_time - slot_seq_instant;
     slot_length = NT_W'(regs_slot_cfg.us_ticks) * NT_W'(regs_slot_cfg.template.length);
+    live = slot_all_state.running || slot_all_state.pending;
     lead_diff = regs_slot_cfg.start_time[31:0] - tsu_tsch_network_time[31:0];
-    lead_checked = run_idle && tsu_tsch_sync && !tsu_tsch_step && (lead_diff != 32'h8000_0000);
+    lead_checked = regs_slot_cmd.run && !live && !live_q && tsu_tsch_sync && !tsu_tsch_step &&
+        (lead_diff != 32'h8000_0000);
     lead_short = $signed(lead_diff) < int'(START_LEAD);
   end
 
@@ -96,8 +98,13 @@ module cty_tsch_slot_chk
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) instant_known_q <= 1'b0;
-    else if (seq_slot_instant.valid) instant_known_q <= 1'b1;
+    if (!rst_n) begin
+      instant_known_q <= 1'b0;
+      live_q          <= 1'b0;
+    end else begin
+      if (seq_slot_instant.valid) instant_known_q <= 1'b1;
+      live_q <= live;
+    end
   end
 
   // The reset properties sample the asynchronous reset on purpose
@@ -174,11 +181,11 @@ module cty_tsch_slot_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       slot_regs_events.started |-> slot_all_events.slot_start && slot_all_state.pending);
 
-  // Check every start command in its cycle, or in the next one right after a
-  // stop, against START_TIME and the network time of that cycle
-  a_start_judged :
+  // Refuse a start command written while running or pending, and check the
+  // others against START_TIME and the network time of their cycle
+  a_start_refused :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      regs_slot_cmd.run && !run_idle && !run_refused |=> run_idle);
+      regs_slot_cmd.run && (live || live_q) |-> slot_regs_events.run_refused);
 
   a_start_lead :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -230,7 +237,5 @@ bind cty_tsch_slot cty_tsch_slot_chk u_cty_tsch_slot_chk (
     .slot_all_events      (slot_all_events),
     .slot_regs_events     (slot_regs_events),
     .event_q              (event_q),
-    .prefetch_fire        (prefetch_fire),
-    .run_idle             (run_idle),
-    .run_refused          (run_refused)
+    .prefetch_fire        (prefetch_fire)
 );

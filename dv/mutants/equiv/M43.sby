@@ -74,14 +74,11 @@ module cty_tsch_slot_sched
   localparam logic [2:0] PHASE_IDLE = 3'd0;
   localparam logic [2:0] PHASE_PRE = 3'd1;
   localparam logic [2:0] PHASE_PREFETCH = 3'd2;
-  localparam logic [2:0] PHASE_ENDED = 3'd5;
-  localparam logic [2:0] PHASE_HELD = 3'd6;
 
   logic setup_q;
   logic live_q;
   logic setup_wait;
   logic hop_known;
-  logic phase_stopped;
 
   // Compare the hopping index except from a stop to the setup walk's apply
   always_comb begin
@@ -91,18 +88,16 @@ module cty_tsch_slot_sched
         (u_sched.walk_q == WALK_APPLY) || (u_sched.walk_q == WALK_DRAIN));
     hop_known = live_q && !setup_wait;
     sched_hop_kept = hop_known ? u_sched.hop_q : '0;
-    phase_stopped = (u_slot.phase_q == PHASE_IDLE) || (u_slot.phase_q == PHASE_ENDED) ||
-        (u_slot.phase_q == PHASE_HELD);
   end
 
   // Hold the invariants of the setup walk
   always_comb begin
     assert (!setup_q || (live_q && !u_sched.ready_q && !slot_all_state.running));
     assert (!setup_q || (u_slot.phase_q == PHASE_PRE) ||
-        (u_slot.phase_q == PHASE_PREFETCH) || phase_stopped);
+        (u_slot.phase_q == PHASE_PREFETCH) || (u_slot.phase_q == PHASE_IDLE));
     assert (!u_sched.ready_q || live_q);
     assert (!slot_all_state.running || live_q);
-    assert (slot_all_state.running || slot_all_state.pending || phase_stopped);
+    assert (slot_all_state.running || slot_all_state.pending || (u_slot.phase_q == PHASE_IDLE));
     assert (!(slot_all_state.pending && !live_q) || (u_slot.phase_q == PHASE_PRE));
     assert (live_q || (!u_sched.walk_due_q && ((u_sched.walk_q == WALK_IDLE) ||
         (u_sched.walk_q == WALK_DRAIN))));

@@ -999,7 +999,7 @@ async def test_error_drops_change(dut):
 
 @cocotb.test()
 async def test_start_after_stop(dut):
-    """A start command right after a stop is checked against START_TIME."""
+    """A start command right after a stop is refused or checked against START_TIME."""
     bench = Bench(dut, seed=18, length=3000, stall=0.0, slow_time=0.0, fast_time=0.0)
     await bench.start()
     links = [Link(0, 0, rx=True)]
@@ -1007,8 +1007,8 @@ async def test_start_after_stop(dut):
     bench.frames[1] = Frame(1, enable=False)
     await bench.write_bank(0, 0, links)
 
-    async def start_in(cycle, start_time, late_cycle):
-        """Give a start command in cycle; expect START_LATE in late_cycle, or a pending start."""
+    async def start_in(cycle, start_time, outcome):
+        """Give a start command in cycle; outcome is an event name, or None for a pending start."""
         await bench.cycles(cycle - bench.now)
         bench.start_asn = 90
         bench.next_start = start_time
@@ -1016,18 +1016,17 @@ async def test_start_after_stop(dut):
         bench.model.start(90)
         bench.pulse("cmd_run")
         await bench.cycles(4)
-        late = [e[0] for e in bench.events if e[1] == "ev_start_late" and e[0] >= cycle]
+        got = [e for e in bench.events if e[0] >= cycle and e[1] in ("ev_start_late",
+                                                                       "ev_run_refused")]
         pending = bool(int(dut.pending.value))
-        if late_cycle is None and (late or not pending):
-            bench.fail(f"start in {cycle} not pending: START_LATE in {late}")
-        if late_cycle is not None and (late != [late_cycle] or pending):
-            bench.fail(f"start in {cycle}: START_LATE in {late}, expected {late_cycle}, "
-                       f"pending {pending}")
+        want = [] if outcome is None else [(cycle, outcome)]
+        if got != want or pending != (outcome is None):
+            bench.fail(f"start in {cycle}: events {got}, pending {pending}, expected {want}")
         if pending:
             bench.pulse("cmd_stop")
             await bench.cycles(3)
 
-    for runs_in in (2, 1):
+    for runs_in, outcome in ((2, "ev_start_late"), (1, "ev_run_refused")):
         dut._log.info("step in c, START_TIME 6,500 ticks behind, start command in c + %d",
                       runs_in)
         start_time = await bench.run(90)
@@ -1038,25 +1037,27 @@ async def test_start_after_stop(dut):
         bench.pulse("nt_load")
         bench.pulse("nt_value", (bench.nt_prev + 502) % NT_MOD, clear=False)
         step = bench.now + 1
-        await start_in(step + runs_in, start_time, step + 2)
+        await start_in(step + runs_in, start_time, outcome)
         if (step, "ev_time_lost") not in bench.events:
             bench.fail(f"no TIME_LOST in {step}: {bench.events}")
         await bench.cycles(20)
 
     for lead in (-4000, 2000):
-        dut._log.info("stop at a slot end, START_TIME %d ticks ahead, start command in c + 1",
-                      lead)
-        await bench.run(90)
-        await bench.slots(2)
-        start_time = (bench.next_start + lead) % NT_MOD
-        bench.set("start_time", start_time)
-        bench.events = []
-        bench.pulse("cmd_stop")
-        while not any(e[1] == "ev_stopped" for e in bench.events):
-            await bench.cycle()
-        end = bench.events[-1][0]
-        await start_in(end + 1, start_time, end + 2 if lead < 0 else None)
-        await bench.cycles(20)
+        dut._log.info("stop at a slot end, START_TIME %+d ticks from it, start commands in "
+                      "c + 1 and c + 2", lead)
+        for runs_in, outcome in ((1, "ev_run_refused"),
+                                 (2, "ev_start_late" if lead < 0 else None)):
+            await bench.run(90)
+            await bench.slots(2)
+            start_time = (bench.next_start + lead) % NT_MOD
+            bench.set("start_time", start_time)
+            bench.events = []
+            bench.pulse("cmd_stop")
+            while not any(e[1] == "ev_stopped" for e in bench.events):
+                await bench.cycle()
+            end = bench.events[-1][0]
+            await start_in(end + runs_in, start_time, outcome)
+            await bench.cycles(20)
 
     dut._log.info("pending start cancelled in c, start command in c + 2")
     start_time = await bench.run(90, lead=2000)
