@@ -842,10 +842,14 @@ comparator takes 27 bits, because a template product is below 2\ :sup:`24`
 ticks and the base of every request is a slot start, an SFD or an earlier
 instant of the slot, so its instants lie within 2\ :sup:`26` ticks. The
 event comparator also gives the lead check of a start command, from flags of
-START_TIME − NT at −1,023, −1,024 and −1,025 ticks. While the schedule is
-stopped and no instant of the sequencer is being computed, the event
-register follows START_TIME for this check. A stop drops a computation of
-the sequencer, whose slot has ended, so the register follows again at once.
+START_TIME − NT at −1,023, −1,024 and −1,025 ticks. The event register
+follows START_TIME for this check while the schedule is stopped and in the
+cycle of a stop, whatever the adder computes for the sequencer, so the flags
+describe START_TIME from the second cycle after a stop. A start command in
+the first cycle after a stop was written while the schedule ran and is
+refused, so it never sees the flags of the last slot event. An exact check
+in that cycle would need the subtraction on the start path, which misses
+the clock by about 0.4 ns.
 
 Each subtraction ripples its borrow over the bit propagates, which are kept
 as nets. Synthesis then maps each propagate to one XNOR cell, where its area
@@ -908,11 +912,12 @@ Modes and strobes
 ~~~~~~~~~~~~~~~~~
 
 The unit is stopped, pending or running. A start command reaches it in
-cycle R and is checked in this order: RUN_REFUSED while running or pending
-or with the sync flag low, TIME_LOST (as an event only) with a step strobe
-in R, START_LATE when START_TIME − NT of cycle R is below START_LEAD as a
-signed 32-bit value. Otherwise the start is pending from R + 1, with the
-ASN at START_ASN and the slot start at START_TIME.
+cycle R and is checked in this order: RUN_REFUSED while running or pending,
+in the first cycle after a stop, or with the sync flag low, TIME_LOST (as an
+event only) with a step strobe in R, START_LATE when START_TIME − NT of
+cycle R is below START_LEAD as a signed 32-bit value. Otherwise the start is
+pending from R + 1, with the ASN at START_ASN and the slot start at
+START_TIME.
 
 .. list-table::
    :header-rows: 1
@@ -959,8 +964,8 @@ stops the schedule in its own cycle.
 Area
 ~~~~
 
-Synthesized alone, the unit takes 2,237 cells with 344 flops and 9 clock
-gates, and 3.0 ns of setup slack at the slow corner. The five wide registers
+Synthesized alone, the unit takes 2,361 cells with 345 flops and 9 clock
+gates, and 2.9 ns of setup slack at the slow corner. The five wide registers
 (ASN, slot start, slot event, sequencer instant and the modulo's dividend)
 hold 224 of the flops. Of the logic, the two comparators take about 500
 cells, the modulo and the operand selection about 250 each and the adder
@@ -1003,7 +1008,9 @@ slotframe at once, with its candidates of the walk dropped. The other
 slotframe and the schedule go on. A size of 0, an L of 0 or above 16, or a
 link count above 32 stops the slotframe at its next walk in the same way. A
 slotframe stopped by an error starts again only with an ENABLE write of 1
-or a new start.
+or a new start. The error clears the enable that the slotframe's change
+record asks for, so a resize or disable still pending then takes effect on a
+stopped slotframe and leaves it stopped.
 
 A slotframe whose active bank has a link count of 0 keeps running: its
 counter increments and wraps, a pending bank swap takes effect at counter 0,
@@ -1091,7 +1098,7 @@ SYNC options, and it counts down the window of a waiting TSU frame.
 Area
 ~~~~
 
-Synthesized alone, the unit takes 2,179 cells with 258 flops and 12 clock
+Synthesized alone, the unit takes 2,185 cells with 258 flops and 12 clock
 gates, and 2.5 ns of setup slack at the slow corner. The counters, sizes and
 pending remainders of the two slotframes (96 flops), the candidates and the
 registered link word are the largest groups. About 35 cells are buffers on

@@ -1158,8 +1158,10 @@ Start
 A CTRL write with RUN = 1 while CTRL.RUN reads 0 is a start command. When it
 reaches the slot clock:
 
-1. If STATUS.RUNNING or STATUS.PENDING is set, or the sync flag is low, the
-   start is refused with RUN_REFUSED and CTRL.RUN returns to 0.
+1. If STATUS.RUNNING or STATUS.PENDING is set, or was set in the access
+   phase of the write, or the sync flag is low, the start is refused with
+   RUN_REFUSED and CTRL.RUN returns to 0. A start command written in the
+   cycle in which the schedule stops is therefore refused.
 2. If a step strobe is high in that cycle, TIME_LOST is raised and nothing
    starts.
 3. If (START_TIME − NT) as a signed value is below START_LEAD = 1,024

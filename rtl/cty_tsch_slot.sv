@@ -144,6 +144,7 @@ module cty_tsch_slot
   logic         [   STEP_W-1:0] step_d;
   logic                         stopping_q;
   logic                         stopping_d;
+  logic                         ended_q;
   logic                         prefetch_q;
   logic                         start_check_q;
   logic                         event_written_q;
@@ -292,8 +293,11 @@ module cty_tsch_slot
     seq_reached = !seq_written_q && near_reached(seq_near_q, advance_one, advance_two);
 
     // Check a start command in order: refusal, step, lead
-    run_idle = regs_slot_cmd.run && !active;
-    run_refused = regs_slot_cmd.run && (active || !tsu_tsch_sync);
+    // A command written while the schedule still ran or was pending is
+    // refused in the first cycle after the stop as well, where the lead
+    // flags still describe the last slot event.
+    run_idle = regs_slot_cmd.run && !active && !ended_q;
+    run_refused = regs_slot_cmd.run && (active || ended_q || !tsu_tsch_sync);
     run_step = run_idle && tsu_tsch_sync && tsu_tsch_step;
     run_late = run_idle && tsu_tsch_sync && !tsu_tsch_step &&
         near_reached(late_near_q, advance_one, advance_two);
@@ -348,6 +352,7 @@ module cty_tsch_slot
       mode_q          <= MODE_IDLE;
       phase_q         <= PHASE_IDLE;
       stopping_q      <= 1'b0;
+      ended_q         <= 1'b0;
       prefetch_q      <= 1'b0;
       start_check_q   <= 1'b0;
       event_written_q <= 1'b0;
@@ -355,6 +360,7 @@ module cty_tsch_slot
       mode_q          <= mode_d;
       phase_q         <= phase_d;
       stopping_q      <= stopping_d;
+      ended_q         <= stop_now;
       event_written_q <= event_en;
       // Delay the prefetch by one cycle, to P = c + 1; a stop that arrives
       // before P withdraws it, and a step in P drops it
@@ -503,11 +509,12 @@ module cty_tsch_slot
     asn_en = run_ok || (slot_begin && (mode_q == MODE_RUNNING));
     asn_d = run_ok ? regs_slot_cfg.start_asn : asn_q ^ asn_flips;
 
-    // Follow START_TIME while stopped and free, for the lead check of a start
+    // Follow START_TIME while stopped and in the stop cycle, for the lead
+    // check of a start
     // A slot job adds to the event register in place, because it holds the
     // slot start when the prefetch job begins and the prefetch instant when
     // the next slot start job begins.
-    following = !active && (job_q == JOB_NONE);
+    following = !active || stop_now;
     event_en = following || ((job_q == JOB_SLOT) && add_en);
     event_d = following ? regs_slot_cfg.start_time : sum;
 
