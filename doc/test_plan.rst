@@ -1322,6 +1322,40 @@ Top-level tests
        Enhanced ACK in the cycle of its own nominal end with its own DSN,
        source and time correction and is delivered once, and the broadcast
        is delivered or raises RX_OVERFLOW by the buffer writer's busy time
+   * - test_tsch_queue[test_ack_kept_unicast_overflow]
+     - a delivered frame with AR in an RX cell, followed by a unicast frame
+       with AR from another known sender, with another DSN, length and SFD
+       time, whose SFD comes 1 to 4 cycles after the cell frame's last
+       byte: the cell's frame gets its Enhanced ACK in the cycle of its own
+       instant with its own DSN, destination, NACK clear and time
+       correction, and the follower, which finds the buffer writer busy,
+       gets no ACK on air, is decided with NACK, raises RX_OVERFLOW and
+       leaves its sender's record invalid
+   * - test_tsch_queue[test_ack_kept_unicast_delivered]
+     - the same follower 1 to 4 cycles after a duplicate of the cell's
+       frame, and 20 cycles after a delivered one: the cell's frame keeps
+       its Enhanced ACK, and the follower gets no ACK on air and is
+       delivered with ACK set in its metadata and its sender's record
+       written wherever the buffer writer is free at its PHR
+   * - test_tsch_queue[test_ack_wait_frames_around]
+     - an ACK wait with a broadcast whose SFD strobe comes 6 cycles before
+       rx_on rises and whose last byte comes 21 cycles after it, and with
+       an ACK with NACK set or a broadcast whose SFD strobe comes in the
+       cycle after the ACK's last byte: ACK_OK with the ACK's time
+       correction in cycle E + 3 of the ACK (TX_DONE on the interrupt line
+       one cycle later), rx_on low from then, and the broadcasts delivered
+   * - test_tsch_queue[test_ack_wait_open_edge]
+     - a broadcast whose SFD strobe comes from 3 cycles before to 1 cycle
+       after the rise of rx_on for an ACK window: a strobe while rx_on is
+       low is not taken and the ACK that follows gives ACK_OK, and a strobe
+       while rx_on is high ends the wait with NO_ACK in cycle E + 3 of the
+       broadcast
+   * - test_tsch_queue[test_rx_cell_frame_window_edges]
+     - a frame with AR whose SFD strobe comes from 3 cycles before to 3
+       cycles after the rise and the fall of rx_on in an RX cell: it is the
+       cell's frame, with its Enhanced ACK and rx_on kept high to E + 3,
+       only when rx_on is high in its strobe cycle and two cycles later,
+       and it is delivered with ACK set in its metadata in every case
    * - test_tsch_queue[test_not_sent_paths]
      - a frame locked by the prefetch, then a stop, a step or a sync loss:
        NOT_SENT, both descriptors QUEUED, the right interrupt, and both
@@ -1924,15 +1958,16 @@ Not covered yet
   statements.
 * Formal proofs and a gate-level test of cty_tsch.
 * cty_tsch_seq, cty_tsch_tx, cty_tsch_mem and cty_tsch_regs have no bench
-  of their own and are tested at the top level only. No test checks the
-  cycle of the sequencer's outcomes against the rules of "Outcomes".
+  of their own and are tested at the top level only. Only the ACK wait
+  tests check the cycle of an outcome against the rules of "Outcomes".
 * The host's DSN limit (TM1 in the design review), the step in P + 1 and
   P + 2 with a frame planned (TM6), two frames to one neighbor with the
   prefetch ahead of a lost ACK (TM3), two NOT_SENT outcomes at one step
   (TM14) and a start while a frame of the block is still on air (TM15).
 * A TSU frame whose TX valid instant finds the sync flag low, a frame with
-  AR that arrives in an ACK window or after rx_on fell, and a TX frame
-  taken at one byte per cycle during back-to-back RX frames.
+  AR that arrives in an ACK window, SFD strobes at the close of an ACK
+  window, and a TX frame taken at one byte per cycle during back-to-back
+  RX frames.
 * Rows TR10 and TR12 to TR14 of the design review, SYNC_HOLD_MAX = 0, a
   write of NBR_ANY, and SHORT_ADDR 0xFFFE in the RTL (TR15, TR16). The
   model's template check does not yet hold the guide's TS_MAX_TX and

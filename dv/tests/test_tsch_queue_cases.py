@@ -909,6 +909,449 @@ async def test_ack_with_frame_after(dut):
     net.env.check_clean()
 
 
+# Unicast frames with AR after the cell's frame, frames around an ACK wait, SFD strobes at the RX window edges
+def strobe_frame(net, node, edge, psdu, byte_periods, forced=True):
+    """Frame from a virtual sender on channel 4 with its SFD strobe in the cycle that ends at edge."""
+    sfd_fs = node.edge_time(edge) - node.tick_fs // 4 - RX_LATENCY * node.tick_fs
+    return net.env.air.inject(node.index, psdu, 4, sfd_fs, byte_periods=byte_periods, forced=forced)
+
+
+def last_byte_cycle(edge, psdu, byte_periods):
+    return edge + byte_periods * (len(psdu) + 1)
+
+
+def driven(node, frame, sfd_edge, byte_periods):
+    """True when the RX driver gave frame its SFD in sfd_edge and its last byte in the planned cycle."""
+    reception = next((r for r in node.rx.received if r.frame is frame), None)
+    return reception is not None and reception.sfd_edge == sfd_edge \
+        and reception.strobes[-1][0] == last_byte_cycle(sfd_edge, frame.psdu, byte_periods)
+
+
+def sfd_time_of(node, sfd_edge):
+    return (node.nt_in_cycle(sfd_edge) - RX_LATENCY) & NT_MASK
+
+
+def cell_ack(net, node, begin, sfd_edge, psdu, byte_periods, nack=False):
+    """Valid rise cycle and PSDU of the Enhanced ACK of a frame received in the slot that begins at begin."""
+    tmpl = net.tmpl
+    sfd_time = sfd_time_of(node, sfd_edge)
+    end = tmpl.frame_end(sfd_time, len(psdu))
+    rise = first_cycle_reached(node, (tmpl.ack_sfd(end) - tmpl.tx_lead) & NT_MASK) + 2
+
+    # keep the rise after the latest end of the preparation, which is only bounded
+    prepared = max(last_byte_cycle(sfd_edge, psdu, byte_periods) + 30,
+                   first_cycle_reached(node, tmpl.tx_sfd(begin)) + 51, sfd_edge + 72)
+    assert rise > prepared, f"ACK valid instant in cycle {rise}, before the preparation bound {prepared}"
+    header = parse_header(psdu[:-2])
+    correction = time_correction(tmpl.tx_sfd(begin), sfd_time, tmpl.us_ticks)
+    return rise, enhanced_ack(header.dsn, header.src_addr, correction, nack)
+
+
+def sent_since(node, count):
+    return [(a.rise_edge, a.frame.psdu if a.frame is not None else b"") for a in node.radio.attempts[count:]]
+
+
+def describe_sent(sent, reference):
+    return ", ".join(f"valid at {edge - reference:+d} with {psdu.hex()}" for edge, psdu in sent) or "nothing"
+
+
+def writer_choices(phr, busy):
+    """Whether a PHR phr cycles after a frame's last byte gets a buffer, the writer being busy busy cycles after it."""
+    if phr <= busy - 1:
+        return [False]
+    if phr <= busy + 1:
+        return [False, True]
+    return [True]
+
+
+class Levels:
+    """Cycles in which rx_on and the interrupt line of a node change."""
+
+    def __init__(self, node):
+        self.rx_on, self.irq = [], []
+        self.previous = (0, 0)
+        node.on_edge.append(self)
+
+    def __call__(self, node, edge):
+        now = (node.radio.rx_on, node.irq_value)
+        for index, changes in enumerate((self.rx_on, self.irq)):
+            if now[index] != self.previous[index]:
+                changes.append((edge, now[index]))
+        self.previous = now
+
+    @staticmethod
+    def after(changes, edge):
+        return [change for change in changes if change[0] > edge]
+
+
+class Receiver:
+    """The node's neighbor table and ACK decisions as the model keeps them."""
+
+    def __init__(self, senders):
+        self.queue = TxQueue()
+        for index, key in senders.items():
+            self.queue.write_neighbor(index, key, True)
+        self.filter = Filter(PAN, ADDR[0])
+
+    def decide(self, psdu, buffer):
+        result = decide(verdict(psdu, self.filter), buffer, self.queue.neighbors, True)
+        apply_record(self.queue.neighbors, result)
+        return result
+
+    def record_valid(self, index):
+        return int(self.queue.neighbors[index].record_valid)
+
+
+async def check_delivered(net, node, asn, deliveries):
+    """Mismatches of the buffers of deliveries, a list of (buffer, psdu, SFD strobe cycle, RxResult)."""
+    problems = []
+    for buffer, psdu, sfd_edge, result in deliveries:
+        meta, data = await node.read_rx(buffer)
+        got = (data, meta["length"], meta["ack"], meta["nack"], meta["slotframe"], meta["channel"], meta["scan"],
+               meta["asn"], meta["sfd_time"])
+        want = (psdu[:-2], len(psdu) - 2, int(result.ack), int(result.nack), 0, 4, 0, asn,
+                sfd_time_of(node, sfd_edge))
+        if got != want:
+            problems.append(f"buffer {buffer} holds {data.hex()} with "
+                            f"{({k: hex(v) for k, v in meta.items() if k != 'words'})}, expected "
+                            f"{psdu[:-2].hex()} with ACK {want[2]}, NACK {want[3]}, ASN {asn:#x}, "
+                            f"SFD_TIME {want[8]:#x}")
+    return problems
+
+
+async def cell_frame_and_unicast(net, node, asn, psdu_a, psdu_b, gap, receiver):
+    """Frame A in the RX cell of slot asn and unicast B with AR whose SFD comes gap cycles after A's last byte.
+
+    With gap None, A comes alone. receiver is the model of the node's decisions and records. Returns the
+    mismatches.
+    """
+    tmpl = net.tmpl
+    begin = net.slot_start(asn)
+    await node.wait_nt(begin, 100)
+    attempts = len(node.radio.attempts)
+
+    # send A 50 cycles after the RX open instant at the air rate, and B at one byte a cycle
+    sfd_a = first_cycle_reached(node, tmpl.rx_open(begin)) + 50
+    last_a = last_byte_cycle(sfd_a, psdu_a, tmpl.byte_ticks)
+    frame_a = strobe_frame(net, node, sfd_a, psdu_a, tmpl.byte_ticks, forced=False)
+    if gap is not None:
+        sfd_b = last_a + gap
+        frame_b = strobe_frame(net, node, sfd_b, psdu_b, 1)
+    await node.wait_nt(begin, 4500)
+    assert driven(node, frame_a, sfd_a, tmpl.byte_ticks), f"frame A not driven with its SFD in cycle {sfd_a}"
+    assert gap is None or driven(node, frame_b, sfd_b, 1), f"frame B not driven with its SFD in cycle {sfd_b}"
+
+    # give A buffer 0, and B the lowest free buffer if the writer is free at its PHR
+    full = await node.read("RX_FULL")
+    irq = await node.irq_status()
+    result_a = receiver.decide(psdu_a, 0)
+    deliveries = [(0, psdu_a, sfd_a, result_a)] if result_a.deliver else []
+    overflow = False
+    if gap is not None:
+        choices = writer_choices(gap + 1, WRITER_BUSY if result_a.deliver else 2)
+
+        # A frame that is not delivered frees its buffer in a cycle that is not stated, so B may take
+        # buffer 0 or 1.
+        buffers_b = [1] if result_a.deliver else [0, 1]
+        buffer_b = next((b for b in buffers_b if full >> b & 1), buffers_b[0])
+        reserved = choices[0] if len(choices) == 1 else bool(full >> buffer_b & 1)
+        result_b = receiver.decide(psdu_b, buffer_b if reserved else None)
+        deliveries += [(buffer_b, psdu_b, sfd_b, result_b)] if result_b.deliver else []
+        overflow = result_b.overflow
+        net.log.info("B %s", f"delivered in buffer {buffer_b}" if result_b.deliver else "with RX_OVERFLOW")
+
+    # expect A's Enhanced ACK alone on air, at A's own instant
+    problems = []
+    rise, ack = cell_ack(net, node, begin, sfd_a, psdu_a, tmpl.byte_ticks, result_a.nack)
+    sent = sent_since(node, attempts)
+    if sent != [(rise, ack)]:
+        problems.append(f"sent {describe_sent(sent, last_a)}, expected A's ACK alone, "
+                        f"{describe_sent([(rise, ack)], last_a)} (edges from A's last byte)")
+
+    # check the decisions, deliveries and records of both frames
+    expected_full = sum(1 << buffer for buffer, *_ in deliveries)
+    expected_irq = (irq_mask("RX_READY") if deliveries else 0) | (irq_mask("RX_OVERFLOW") if overflow else 0)
+    if full != expected_full or irq != expected_irq:
+        problems.append(f"RX_FULL {full:#x} and IRQ_STATUS {irq:#x}, expected {expected_full:#x} and "
+                        f"{expected_irq:#x}")
+    problems += await check_delivered(net, node, asn, deliveries)
+    for index in (0, 1):
+        entry = await nbr_status(node, index)
+        if entry["record_valid"] != receiver.record_valid(index):
+            problems.append(f"NBR{index} RECORD_VALID {entry['record_valid']}, expected "
+                            f"{receiver.record_valid(index)}")
+    await node.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+    await node.clear_irq()
+    return problems
+
+
+async def unicast_after_cell_frame(dut, seed, cases):
+    """RX cell frames A from neighbor 0 and unicast B from neighbor 1, both with AR, for cases of (A's DSN, gap)."""
+    tmpl = template(lead=58)
+    net = await make_net(dut, seed, nodes=1, ppm=[0], tmpl=tmpl)
+    node = net.nodes[0]
+    await node.set_slotframe(0, 1, [Link(0, rx=True)])
+    senders = {0: 0x0033, 1: 0x0044}
+    for index, key in senders.items():
+        await node.write(f"NBR{index}", nbr_word(key))
+    receiver = Receiver(senders)
+    rng = random.Random(seed)
+    start_asn = 0x980
+    await net.start(start_asn)
+    await net.wait_slot(start_asn, 100)
+    await node.clear_irq()
+
+    failures = []
+    for index, (dsn_a, gap) in enumerate(cases):
+        body_a = build_frame(DATA, dsn=dsn_a, dst_pan=PAN, dst=ADDR[0], src=senders[0], ar=True, version=2,
+                             payload=bytes(rng.getrandbits(8) for _ in range(19)))
+        body_b = build_frame(DATA, dsn=0xB0 + index, dst_pan=PAN, dst=ADDR[0], src=senders[1], ar=True,
+                             payload=bytes(rng.getrandbits(8) for _ in range(40 + index)))
+        psdu_a, psdu_b = with_fcs(body_a), with_fcs(body_b)
+        assert verdict(psdu_a, receiver.filter).needs_ack and verdict(psdu_b, receiver.filter).needs_ack
+        what = f"A with DSN {dsn_a:#x}" + (" alone" if gap is None else f", B {gap} cycles after its last byte")
+        problems = await cell_frame_and_unicast(net, node, start_asn + 1 + index, psdu_a, psdu_b, gap, receiver)
+        for problem in problems:
+            dut._log.error("%s: %s", what, problem)
+        if not problems:
+            dut._log.info("%s: as the model says", what)
+        failures += [f"{what}: {problem}" for problem in problems]
+    assert not failures, "; ".join(failures)
+    net.env.check_clean()
+
+
+@cocotb.test(**TIMEOUT)
+async def test_ack_kept_unicast_overflow(dut):
+    """Unicast B with AR 1 to 4 cycles after a delivered cell frame finds the writer busy and gets RX_OVERFLOW."""
+    await unicast_after_cell_frame(dut, 44, [(0x10, None)] + [(0x10 + gap, gap) for gap in range(1, 5)])
+
+
+@cocotb.test(**TIMEOUT)
+async def test_ack_kept_unicast_delivered(dut):
+    """Unicast B with AR 1 to 4 cycles after a duplicate cell frame, and 20 after a delivered one, is delivered."""
+    await unicast_after_cell_frame(dut, 45, [(0x21, None)] + [(0x21, gap) for gap in range(1, 5)] + [(0x26, 20)])
+
+
+async def ack_wait_case(net, node, levels, asn, body, correction, before=None, after=None):
+    """TX cell of slot asn sending body with AR, and its Enhanced ACK 100 cycles into the ACK window.
+
+    before is a frame and the cycle of its SFD strobe relative to the rise of rx_on for the window, after a
+    frame whose SFD strobe comes in the cycle after the ACK's last byte. Returns the mismatches.
+    """
+    tmpl = net.tmpl
+    begin = net.slot_start(asn)
+    await node.wait_nt(begin, 100)
+    begin_edge = first_cycle_reached(node, begin)
+    attempts = len(node.radio.attempts)
+
+    # find the ACK window of the frame as sent
+    end = tmpl.frame_end(tmpl.tx_sfd(begin), len(body) + 2)
+    rise = first_cycle_reached(node, tmpl.ack_open(end)) + 2
+    ack = enhanced_ack(body[2], ADDR[0].to_bytes(2, "little"), correction)
+    sfd_ack = rise + 100
+    last_ack = last_byte_cycle(sfd_ack, ack, tmpl.byte_ticks)
+    frames = []
+    taken = (ack, last_ack)
+    if before is not None:
+        psdu, offset = before
+        frames.append((strobe_frame(net, node, rise + offset, psdu, 1), rise + offset, 1))
+
+        # expect a frame whose strobe finds rx_on high to be taken, ending the wait with NO_ACK
+        if offset >= 0:
+            taken = (psdu, last_byte_cycle(rise + offset, psdu, 1))
+    frames.append((strobe_frame(net, node, sfd_ack, ack, tmpl.byte_ticks, forced=False), sfd_ack,
+                   tmpl.byte_ticks))
+    if after is not None:
+        frames.append((strobe_frame(net, node, last_ack + 1, after, 1), last_ack + 1, 1))
+    await node.wait_nt(begin, 6000)
+    problems = []
+    for frame, sfd_edge, byte_periods in frames:
+        heard = driven(node, frame, sfd_edge, byte_periods)
+        if frame.psdu == ack and taken[0] == ack and not heard:
+            problems.append("the radio did not receive the ACK, rx_on was low at its SFD")
+        elif frame.psdu != ack:
+            assert heard, f"frame not driven with its SFD in cycle {sfd_edge}"
+
+    # check the frame on air, rx_on over the window, and the outcome in E + 3 of the taken frame
+    psdu, last = taken
+    sent = sent_since(node, attempts)
+    if [sent_psdu for _, sent_psdu in sent] != [with_fcs(body)]:
+        problems.append(f"sent {describe_sent(sent, begin_edge)}, expected the frame alone")
+    seen = Levels.after(levels.rx_on, begin_edge)
+    if seen != [(rise, 1), (last + 3, 0)]:
+        problems.append(f"rx_on changes {[(edge - last, value) for edge, value in seen]} from the taken frame's "
+                        f"last byte, expected [({rise - last}, 1), (3, 0)]")
+    seen = Levels.after(levels.irq, begin_edge)[:1]
+    if seen != [(last + 4, 1)]:
+        problems.append(f"TX_DONE interrupt {[(edge - last, value) for edge, value in seen]} from the taken "
+                        "frame's last byte, expected [(4, 1)] after the outcome in E + 3")
+    status = await desc_status(node, 0)
+    expected = (DONE, OK, 0, correction) if psdu == ack else (DONE, NO_ACK, 1, 0)
+    if (status["state"], status["result"], status["retries"], status["correction"]) != expected:
+        problems.append(f"descriptor {status}, expected state, result, retries and correction {expected}")
+
+    # expect a broadcast to be delivered and an ACK frame to be left alone
+    full = await node.read("RX_FULL")
+    irq = await node.irq_status()
+    receiver = Receiver({})
+    deliveries = []
+    expected_irq = irq_mask("TX_DONE")
+    for frame, sfd_edge, _ in frames:
+        if verdict(frame.psdu, receiver.filter).header.frame_type == ACK:
+            continue
+        buffer = len(deliveries)
+        if sfd_edge == last_ack + 1 and not full >> buffer & 1:
+            # The ACK frame keeps the writer busy to about two cycles after its last byte, so a broadcast
+            # right after it may find no buffer.
+            expected_irq |= irq_mask("RX_OVERFLOW")
+            continue
+        deliveries.append((buffer, frame.psdu, sfd_edge, receiver.decide(frame.psdu, buffer)))
+        expected_irq |= irq_mask("RX_READY")
+    expected_full = sum(1 << buffer for buffer, *_ in deliveries)
+    if full != expected_full or irq != expected_irq:
+        problems.append(f"RX_FULL {full:#x} and IRQ_STATUS {irq:#x}, expected {expected_full:#x} and "
+                        f"{expected_irq:#x}")
+    problems += await check_delivered(net, node, asn, deliveries)
+    await node.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+    await node.clear_irq()
+    await node.write("DESC0_STATUS", 1 << 31)
+    return problems
+
+
+async def ack_wait_cases(dut, seed, cases):
+    """One TX cell with a frame with AR to neighbor 0 every other slot, for cases of (name, before, after)."""
+    tmpl = template(lead=58)
+    net = await make_net(dut, seed, nodes=1, ppm=[0], tmpl=tmpl, csma=csma_word(max_retries=0))
+    node = net.nodes[0]
+    await node.set_slotframe(0, 1, [Link(0, tx=True, neighbor=0)])
+    await node.write("IRQ_ENABLE", irq_mask("TX_DONE"))
+    levels = Levels(node)
+    rng = random.Random(seed)
+    start_asn = 0xA80
+    await net.start(start_asn)
+    failures = []
+    for index, (what, before, after) in enumerate(cases):
+        # queue in the slot before, so that its prefetch plans the frame
+        asn = start_asn + 1 + 2 * index
+        await net.wait_slot(asn - 1, 100)
+        await node.clear_irq()
+        dsn = 0x71 + index
+        body = data_body(dsn, ADDR[0], ADDR[1], 30, rng)
+        await queue_frame(node, 0, body, 0)
+        if after == "nack":
+            after = enhanced_ack(dsn, ADDR[0].to_bytes(2, "little"), -300, nack=True)
+        problems = await ack_wait_case(net, node, levels, asn, body, 37 - 20 * index, before, after)
+        for problem in problems:
+            dut._log.error("%s: %s", what, problem)
+        if not problems:
+            dut._log.info("%s: the outcome in the cycle the model gives", what)
+        failures += [f"{what}: {problem}" for problem in problems]
+    assert not failures, "; ".join(failures)
+    net.env.check_clean()
+
+
+def foreign_broadcast(seed):
+    rng = random.Random(seed)
+    return with_fcs(build_frame(DATA, dsn=0x5A, dst_pan=PAN, dst=0xFFFF, src=0x0066, version=2,
+                                payload=bytes(rng.getrandbits(8) for _ in range(15))))
+
+
+@cocotb.test(**TIMEOUT)
+async def test_ack_wait_frames_around(dut):
+    """A frame that began before the ACK window and ends in it, and a frame right after the ACK, leave ACK_OK."""
+    foreign = foreign_broadcast(46)
+    await ack_wait_cases(dut, 46, [
+        ("frame alone", None, None),
+        ("broadcast from 6 cycles before rx_on rises to 21 after", (foreign, -6), None),
+        ("ACK with NACK set in the cycle after the ACK", None, "nack"),
+        ("broadcast in the cycle after the ACK", None, foreign),
+        ("broadcast across the rise of rx_on and one after the ACK", (foreign, -6), foreign),
+    ])
+
+
+@cocotb.test(**TIMEOUT)
+async def test_ack_wait_open_edge(dut):
+    """A broadcast with its SFD strobe from 3 cycles before to 1 after the rise of rx_on for an ACK window."""
+    foreign = foreign_broadcast(48)
+    await ack_wait_cases(dut, 48, [(f"broadcast with its SFD strobe {offset:+d} cycles from the rise of rx_on",
+                                    (foreign, offset), None) for offset in range(-3, 2)])
+
+
+async def strobe_at_window_edge(net, node, levels, asn, edge_name, offset, psdu, receiver):
+    """Frame with AR whose SFD strobe comes offset cycles from the rise or the fall of rx_on in slot asn."""
+    tmpl = net.tmpl
+    begin = net.slot_start(asn)
+    await node.wait_nt(begin, 100)
+    begin_edge = first_cycle_reached(node, begin)
+    attempts = len(node.radio.attempts)
+
+    # expect rx_on from the RX open to the RX close instant, each acted on two cycles late
+    rise = first_cycle_reached(node, tmpl.rx_open(begin)) + 2
+    fall = first_cycle_reached(node, tmpl.rx_close(begin)) + 2
+    sfd = (rise if edge_name == "open" else fall) + offset
+    last = last_byte_cycle(sfd, psdu, tmpl.byte_ticks)
+    frame = strobe_frame(net, node, sfd, psdu, tmpl.byte_ticks)
+    await node.wait_nt(begin, 6000)
+    assert driven(node, frame, sfd, tmpl.byte_ticks), f"frame not driven with its SFD in cycle {sfd}"
+
+    # take the frame as the cell's when rx_on is high in its strobe cycle and two cycles later
+    cell = rise <= sfd and sfd + 2 < fall
+    problems = []
+    expected = [cell_ack(net, node, begin, sfd, psdu, tmpl.byte_ticks)] if cell else []
+    sent = sent_since(node, attempts)
+    if sent != expected:
+        problems.append(f"sent {describe_sent(sent, sfd)}, expected {describe_sent(expected, sfd)} "
+                        "(edges from the SFD strobe)")
+    expected = [(rise, 1), (last + 3 if cell else fall, 0)]
+    seen = Levels.after(levels.rx_on, begin_edge)
+    if seen != expected:
+        problems.append(f"rx_on changes {[(edge - sfd, value) for edge, value in seen]}, expected "
+                        f"{[(edge - sfd, value) for edge, value in expected]} (edges from the SFD strobe)")
+
+    # check the decision and delivery, which do not depend on the cell
+    full = await node.read("RX_FULL")
+    irq = await node.irq_status()
+    deliveries = [(0, psdu, sfd, receiver.decide(psdu, 0))]
+    if full != 1 or irq != irq_mask("RX_READY"):
+        problems.append(f"RX_FULL {full:#x} and IRQ_STATUS {irq:#x}, expected 0x1 and {irq_mask('RX_READY'):#x}")
+    problems += await check_delivered(net, node, asn, deliveries)
+    await node.write_raw(REGISTERS["RX_FULL"].offset, 0x7F)
+    await node.clear_irq()
+    return cell, problems
+
+
+@cocotb.test(**TIMEOUT)
+async def test_rx_cell_frame_window_edges(dut):
+    """SFD strobes from 3 cycles before to 3 after the rise and the fall of an RX cell's rx_on."""
+    tmpl = template(lead=58)
+    net = await make_net(dut, 47, nodes=1, ppm=[0], tmpl=tmpl)
+    node = net.nodes[0]
+    await node.set_slotframe(0, 1, [Link(0, rx=True)])
+    levels = Levels(node)
+    receiver = Receiver({})
+    rng = random.Random(47)
+    start_asn = 0xB80
+    await net.start(start_asn)
+    await net.wait_slot(start_asn, 100)
+    await node.clear_irq()
+    failures = []
+    cases = [(edge_name, offset) for edge_name in ("open", "close") for offset in range(-3, 4)]
+    for index, (edge_name, offset) in enumerate(cases):
+        body = build_frame(DATA, dsn=0x30 + index, dst_pan=PAN, dst=ADDR[0], src=0x0055, ar=True, version=2,
+                           payload=bytes(rng.getrandbits(8) for _ in range(40)))
+        what = f"SFD strobe {offset:+d} cycles from the {'rise' if edge_name == 'open' else 'fall'} of rx_on"
+        cell, problems = await strobe_at_window_edge(net, node, levels, start_asn + 1 + index, edge_name, offset,
+                                                     with_fcs(body), receiver)
+        for problem in problems:
+            dut._log.error("%s: %s", what, problem)
+        if not problems:
+            dut._log.info("%s: %s, as the specification says", what,
+                          "the cell's frame" if cell else "not the cell's frame")
+        failures += [f"{what}: {problem}" for problem in problems]
+    assert not failures, "; ".join(failures)
+    net.env.check_clean()
+
+
 # A time step during the CCA of a frame: the busy CCA ends the frame, which goes after a restart
 @cocotb.test(**TIMEOUT)
 async def test_step_during_cca(dut):
