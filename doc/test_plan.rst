@@ -1346,15 +1346,15 @@ Top-level tests
        one cycle later), rx_on low from then, and the broadcasts delivered
    * - test_tsch_queue[test_ack_wait_open_edge]
      - a broadcast whose SFD strobe comes from 3 cycles before to 1 cycle
-       after the rise of rx_on for an ACK window: a strobe while rx_on is
-       low is not taken and the ACK that follows gives ACK_OK, and a strobe
-       while rx_on is high ends the wait with NO_ACK in cycle E + 3 of the
-       broadcast
+       after the rise of rx_on for an ACK window: a strobe with rx_on low
+       two cycles later is not taken and the ACK that follows gives ACK_OK,
+       and a strobe with rx_on high two cycles later ends the wait with
+       NO_ACK in cycle E + 3 of the broadcast
    * - test_tsch_queue[test_rx_cell_frame_window_edges]
      - a frame with AR whose SFD strobe comes from 3 cycles before to 3
        cycles after the rise and the fall of rx_on in an RX cell: it is the
        cell's frame, with its Enhanced ACK and rx_on kept high to E + 3,
-       only when rx_on is high in its strobe cycle and two cycles later,
+       only when rx_on is high two cycles after its strobe,
        and it is delivered with ACK set in its metadata in every case
    * - test_tsch_queue[test_not_sent_paths]
      - a frame locked by the prefetch, then a stop, a step or a sync loss:

@@ -1123,8 +1123,10 @@ At the start of slot N the sequencer loads the plan and sets the channel.
   Enhanced ACK follows at its instant.
 * Idle cell: nothing.
 
-The block sees an SFD two cycles after its strobe, so an SFD strobe in cycle
-S keeps rx_on high only when rx_on is still high in cycle S + 2. It sees the
+The block sees an SFD two cycles after its strobe and judges it by rx_on in
+that cycle. An SFD strobe in cycle S comes while rx_on is high, for an RX
+cell and for an ACK window alike, exactly when rx_on is high in cycle S + 2,
+whatever rx_on was in S. It sees the
 end of a frame three cycles after the frame's last byte. With E the cycle of
 the last byte, rx_on is low from cycle E + 3, and the outcome of a TX cell's
 ACK wait (ACK_OK, or NO_ACK for a frame that is not a matching ACK) is given

@@ -1156,8 +1156,9 @@ async def ack_wait_case(net, node, levels, asn, body, correction, before=None, a
         psdu, offset = before
         frames.append((strobe_frame(net, node, rise + offset, psdu, 1), rise + offset, 1))
 
-        # expect a frame whose strobe finds rx_on high to be taken, ending the wait with NO_ACK
-        if offset >= 0:
+        # expect a frame whose strobe is judged with rx_on high two cycles later to be taken, ending
+        # the wait with NO_ACK
+        if offset + 2 >= 0:
             taken = (psdu, last_byte_cycle(rise + offset, psdu, 1))
     frames.append((strobe_frame(net, node, sfd_ack, ack, tmpl.byte_ticks, forced=False), sfd_ack,
                    tmpl.byte_ticks))
@@ -1294,8 +1295,8 @@ async def strobe_at_window_edge(net, node, levels, asn, edge_name, offset, psdu,
     await node.wait_nt(begin, 6000)
     assert driven(node, frame, sfd, tmpl.byte_ticks), f"frame not driven with its SFD in cycle {sfd}"
 
-    # take the frame as the cell's when rx_on is high in its strobe cycle and two cycles later
-    cell = rise <= sfd and sfd + 2 < fall
+    # take the frame as the cell's when rx_on is high two cycles after its strobe
+    cell = rise <= sfd + 2 < fall
     problems = []
     expected = [cell_ack(net, node, begin, sfd, psdu, tmpl.byte_ticks)] if cell else []
     sent = sent_since(node, attempts)
