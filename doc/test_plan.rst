@@ -747,7 +747,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests find deliberate faults.
-``dv/mutants/mutants.csv`` holds 30 one-line faults in the TSU's RTL and 27
+``dv/mutants/mutants.csv`` holds 30 one-line faults in the TSU's RTL and 29
 in the TSCH's, drawn as 30 with half of each in control logic. Each block is
 drawn on its own seed, so a draw for one leaves the other's rows alone. Each
 row gives the line, its old and new text, and the test that must catch the
@@ -817,11 +817,10 @@ The TSCH rows M40 to M69 were drawn from the committed RTL and first run
 on three workers, which took 13 minutes. Four rows that their first tests
 missed are now killed by new directed tests: M46 by test_step_during_cca,
 M62 by test_ack_past_slot_end, M65 by test_ext_source_acked and M68 by
-test_ram_kept_by_register_writes. Rows M42 (cty_tsch_sched), M44
-(cty_tsch_txq) and M57 (cty_tsch_slot) then left the table because the area
-work removed their lines, and no rows were drawn in their place. The moved
-rows were run again on the final RTL, and the table below counts the 27
-rows that remain.
+test_ram_kept_by_register_writes. Row M42 (cty_tsch_sched) left the table
+because the area work removed its line, and no row was drawn in its place.
+Each row whose line moved was run again after the move, and the table below
+counts the 29 rows.
 
 .. list-table::
    :header-rows: 1
@@ -829,7 +828,7 @@ rows that remain.
    * - outcome
      - rows
    * - killed
-     - 24
+     - 26
    * - proved equivalent
      - 3: M41 (reset value in cty_tsch_slot), M43 and M59 (cty_tsch_sched
        while the schedule is not live)

@@ -211,7 +211,7 @@ port). It took about 90 minutes on 8 cores of a loaded machine.
 | RX bytes | one byte per cycle sustained | seven 127-byte frames at one byte per cycle delivered whole | `make test` (test_rx_back_to_back_host_wait) |
 | single hop with the TSU's sync frames in SYNC cells, mean absolute error over 64 instants, exact SFD phase | under 15 ns | 0.003 ns | `make net` (test_sync_accuracy) |
 | hop four of a five-node chain, same run | under 60 ns | 0.204 ns mean absolute, 0.26 ns largest | `make net` (test_sync_accuracy) |
-| mutants | every one killed or proved equivalent | 27 rows: 24 killed, 3 proved equivalent with sby (M41, M43, M59), none waived | `make mutants` |
+| mutants | every one killed or proved equivalent | 29 rows: 26 killed, 3 proved equivalent with sby (M41, M43, M59), none waived | `make mutants` |
 | Murphi models of the ACK, retry and duplicate protocol and of the prefetch pipeline | pass | pass, 337,322 and 104,560 states | `make model` |
 
 The TSCH figures come from one run of each test, with short slots (US_TICKS
@@ -235,6 +235,6 @@ measure the TSU only, and the TSCH block gets its own with its closure.
 | A former root with ROOT_ELIGIBLE set that follows a lower-ID root never steps after its relock in the network test (test_net_tsch[test_lower_root_appears]). | Every fit after its relock is still taken as locked (PHASE_ALARM at each sync, TABLE_POINTS 1), so the TSCH block sees no step and the node never rejoins. The other nodes relock, step and rejoin. The test stays in as a known issue. |
 | The network tests of both blocks run in `make net`, outside CI, and no network test runs at the default template. | Five of them take over an hour of one core at about 700 cycles per second with four nodes; one slot at the default template is 800,000 cycles. |
 | The TSCH block has no coverage figure, formal proof or gate-level run yet. | `make coverage` counts the TSU's RTL only, and `make formal` and `make gatesim` cover the TSU. |
-| Three TSCH mutant rows (M42, M44, M57) left the table when the area work removed their lines, and no rows were drawn in their place. | The table holds 27 TSCH rows. |
+| The TSCH mutant table holds 29 rows, not 30. | Row M42 left the table because the area work removed its line in cty_tsch_sched, and no row was drawn in its place. |
 | An Enhanced ACK whose preparation is still running when its slot ends can go on air after the slot's end. | The sequencer commits the ACK when it asks for it, not when valid rises. It happens only when the received frame's SFD is early by more than the frame's length, and no test reaches it. |
 | `make model` is outside CI. | The Murphi models take about 7 minutes and need rumur. |
