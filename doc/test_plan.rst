@@ -1382,6 +1382,16 @@ Top-level tests
        fails on the old SIZE: the slotframe stays stopped, also after a
        write of ENABLE 0, until ENABLE 1 is written, and then runs at the
        new SIZE against the model
+   * - test_tsch_sched[test_walk_error_meets_ctrl_write],
+       test_tsch_sched[test_walk_error_meets_size_write]
+     - a link broken in slot A so that the walk for A + 1 fails, with
+       SF0_CTRL (ENABLE and SWAP, as a read-modify-write gives) or SF0_SIZE
+       reaching the scheduler in the cycle before the error, its cycle and
+       the cycle after, the error cycle taken from a first run without the
+       write: one SCHED_ERROR, SF_ACTIVE in every slot, one bank change per
+       SWAP, and the cells against the model with slotframe 0 stopped until
+       an enable at slot B, or back from A + 2 after an SF0_CTRL write that
+       follows the error (either outcome for one in the error cycle)
    * - test_tsch_sched[test_steps_and_late_slots]
      - a step while pending and while running, START_LEAD − 1 and
        START_LEAD, and slots whose successor has begun
@@ -1394,6 +1404,14 @@ Top-level tests
      - the same around a start cancelled by a step or a stop, and around
        a stop at a slot end, where a command written before the slot clock
        stops or in its last cycle is refused with RUN_REFUSED
+   * - test_tsch_sched[test_restart_after_stop_in_setup],
+       test_tsch_sched[test_restart_after_step_in_setup]
+     - a pending start cancelled by a stop or a step 1 (a stop 2), 40, 200
+       and 511 cycles after its command, and 24 cycles later a start with
+       another START_ASN and start indices, at a lead of START_LEAD and of
+       4,000 ticks: PENDING with the new ASN, the frame of the first slot
+       LOCKED within 514 cycles of the command or in the prefetch cycle,
+       four slots against the model, and STARTED and TX_DONE only
    * - test_tsch_sched[test_run_cleared_each_phase]
      - RUN cleared before the prefetch, between it and the slot start,
        during TX and in the ACK window: the slot completes, the next plan

@@ -2,6 +2,7 @@
 
 import os
 import random
+from dataclasses import replace
 
 import cocotb
 
@@ -686,6 +687,162 @@ async def test_walk_error_drops_resize_disabled(dut):
     await walk_error_with_resize(dut, 44, disable=True)
 
 
+# Walk error and a schedule change in neighboring cycles
+ERROR_HOPS = [3, 8, 12, 1, 14]
+ERROR_LINKS0 = [Link(k, (3 * k + 1) % 5, rx=True) for k in range(8)]
+ERROR_LINKS1 = [Link(0, 2, rx=True)]
+# link 4 with offset 3 is below the counter 4 of slot A + 1 and passes the start check at counter 5
+ERROR_BAD = Link(3, 0, rx=True)
+ERROR_ASN = 0x5_0000_0101
+# settled outcomes by the cycle of the write against the error cycle, None where either is allowed
+ERROR_OUTCOMES = {
+    "SF0_CTRL": {-1: "stopped", 0: None, 1: "restarted"},
+    "SF0_SIZE": {-1: "stopped", 0: "stopped", 1: "stopped"},
+}
+
+
+async def walk_error_meets_write(dut, node, tmpl, strobes, register, delta, error_offset):
+    """Break link 4 in slot A and land a write of register delta cycles from the walk's error.
+
+    register None is the reference run, which finds the error's offset from
+    the start of slot A. Returns the problems, that offset and the outcome.
+    """
+    words = [link.word() for link in ERROR_LINKS0]
+    start_asn = ERROR_ASN
+    slot_a = start_asn + 2
+    slot_b = slot_a + 3
+    last = slot_b + 8
+    index1 = start_index(ERROR_LINKS1, start_asn % 3)
+    await node.write("SF0_LINKS", links_word(8, 8, start_asn % 8))
+    await node.write("SF1_LINKS", links_word(1, 0, index1))
+    await node.clear_irq()
+    first_bank = await node.read("BANK") & 1
+    frames = Slotframes.start(start_asn, {0: (8, words, start_asn % 8), 1: (3, [ERROR_LINKS1[0].word()], index1)},
+                              ERROR_HOPS, len(ERROR_HOPS))
+    start_time = (node.nt_of_fs(now_fs()) + 4000) & NT_MASK
+    runner = SlotRunner(node, tmpl, frames, TxQueue(), start_asn, start_time)
+    await node.start_schedule(start_asn, start_time)
+    settled = ERROR_OUTCOMES[register][delta] if register else "stopped"
+    restart = {"stopped": slot_b + 2, "restarted": slot_a + 2, None: None}[settled]
+    outcome = settled
+    problems = []
+    for asn in range(start_asn, last):
+        if asn == restart:
+            walker = Walker(8, list(words), asn % 8, len(ERROR_HOPS))
+            walker.start(asn)
+            frames.walkers[0] = walker
+        runner.plan_slot()
+        begin = runner.begin(asn)
+        if asn == slot_a:
+            # break link 4 of both banks before the walk for A + 1, and land the write by the error cycle
+            await node.wait_nt(begin, 4)
+            slot_edge = first_cycle_reached(node, begin)
+            rises = len(strobes.irq_rises)
+            for other in range(2):
+                await node.ram_write(128 + 32 * other + 4, ERROR_BAD.word())
+            await node.write("SF0_LINKS", links_word(8, 8, (slot_a + 2) % 8))
+            frames.walkers[0].links[4] = ERROR_BAD.word()
+            if register:
+                landing = slot_edge + error_offset + delta
+                value = 0x3 if register == "SF0_CTRL" else 8
+                await node.write_in_cycle(landing - 1, REGISTERS[register].offset, value)
+                dut._log.info("  %s written with %#x, reaching the scheduler in cycle S + %d", register, value,
+                              landing - slot_edge)
+        await node.wait_nt(begin, HOST_OFFSET)
+        active = await node.read("SF_ACTIVE")
+
+        if asn == slot_a:
+            irq = await node.irq_status()
+            seen = [edge - 1 - slot_edge for edge in strobes.irq_rises[rises:]]
+            dut._log.info("  SCHED_ERROR raised in cycle S + %s of slot A", seen)
+            if not irq & irq_mask("SCHED_ERROR") or len(seen) != 1:
+                problems.append(f"slot A: IRQ_STATUS {status_irqs(irq)}, error cycles S + {seen}, expected one "
+                                "SCHED_ERROR")
+            elif error_offset is None:
+                error_offset = seen[0]
+            elif seen[0] != error_offset:
+                problems.append(f"error in cycle S + {seen[0]}, the reference run had S + {error_offset}")
+            await node.clear_irq()
+        if asn == slot_a + 1:
+            if outcome is None:
+                outcome = "restarted" if active & 1 else "stopped"
+                restart = slot_a + 2 if active & 1 else slot_b + 2
+            for other in range(2):
+                await node.ram_write(128 + 32 * other + 4, words[4])
+            dut._log.info("  after the error: BANK %d, SWAP_PENDING %d", await node.read("BANK") & 1,
+                          await node.read("SWAP_PENDING") & 1)
+        # slot A reads 0 under either outcome
+        expected = int(asn < slot_a or asn + 1 >= (restart or slot_a + 2)) | 2
+        if active != expected:
+            problems.append(f"ASN A{asn - slot_a:+d}: SF_ACTIVE {active:#b}, expected {expected:#b} for "
+                            f"slotframe 0 {outcome}")
+        if asn == slot_b:
+            await node.write("SF0_LINKS", links_word(8, 8, (slot_b + 2) % 8))
+            await node.write_raw(REGISTERS["SF0_CTRL"].offset, 1)
+
+    await node.wait_nt(runner.begin(last), 50)
+    try:
+        runner.check(last)
+    except AssertionError as error:
+        problems.append(f"cells against the model with slotframe 0 back at A{restart - slot_a:+d}: {error}")
+    irq = await node.irq_status()
+    if irq:
+        problems.append(f"IRQ_STATUS {status_irqs(irq)} after slot A, expected nothing")
+
+    # the swap is taken at once or at the counter 0 of slot B + 2, but taken once
+    swaps = int(register == "SF0_CTRL")
+    banks = (await node.read("BANK") & 1, await node.read("SWAP_PENDING") & 1)
+    dut._log.info("  model: slotframe 0 %s, back at A%+d; BANK %d, SWAP_PENDING %d", outcome, restart - slot_a,
+                  *banks)
+    if banks != (first_bank ^ swaps, 0):
+        problems.append(f"BANK {banks[0]} and SWAP_PENDING {banks[1]} at the end, expected BANK "
+                        f"{first_bank ^ swaps} after {swaps} swap requests")
+    await stop_schedule(node, tmpl)
+    return problems, error_offset, outcome
+
+
+async def walk_error_meets_write_cases(dut, seed, register):
+    env = await start_env(dut, seed=seed)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    await node.write("IRQ_ENABLE", irq_mask("SCHED_ERROR"))
+    await node.set_hopping(ERROR_HOPS)
+    # both banks alike, so a swap taken at any time changes no cell
+    await node.write_links(0, 1, ERROR_LINKS0)
+    await node.set_slotframe(0, 8, ERROR_LINKS0)
+    await node.set_slotframe(1, 3, ERROR_LINKS1)
+    strobes = StrobeLog(node)
+    dut._log.info("reference run without a write")
+    problems, error_offset, _ = await walk_error_meets_write(dut, node, tmpl, strobes, None, 0, None)
+    assert not problems, "; ".join(problems)
+    assert error_offset >= 192, f"SCHED_ERROR in cycle S + {error_offset}, before the first link read in S + 192"
+    failures = []
+    for delta in (-1, 0, 1):
+        name = f"{register} write at error cycle {delta:+d}"
+        dut._log.info("case %s", name)
+        problems, _, outcome = await walk_error_meets_write(dut, node, tmpl, strobes, register, delta,
+                                                            error_offset)
+        for problem in problems:
+            dut._log.error("case %s: %s", name, problem)
+            failures.append(f"{name}: {problem}")
+        if not problems:
+            dut._log.info("case %s passed, slotframe 0 %s", name, outcome)
+    env.check_clean()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_walk_error_meets_ctrl_write(dut):
+    """SF0_CTRL written with ENABLE and SWAP in the cycle before, of and after a walk error."""
+    await walk_error_meets_write_cases(dut, 45, "SF0_CTRL")
+
+
+@cocotb.test(**TIMEOUT)
+async def test_walk_error_meets_size_write(dut):
+    """SF0_SIZE written in the cycle before, of and after a walk error."""
+    await walk_error_meets_write_cases(dut, 46, "SF0_SIZE")
+
+
 # Start and time
 @cocotb.test(**TIMEOUT)
 async def test_steps_and_late_slots(dut):
@@ -795,7 +952,7 @@ async def start_after_end(dut, node, tmpl, strobes, rx_log, ending, offset, expe
     The ending cycle is the step strobe's cycle for a step, the first cycle in
     which the slot end is reached for a stop at the slot end, and the cycle in
     which the stop command lands for a stop while pending. expect is "late",
-    "refused", "late or refused", "none" (no start command) or "start".
+    "refused", "none" (no start command) or "start".
     """
     ctrl = REGISTERS["CTRL"].offset
     await node.clear_irq()
@@ -847,8 +1004,7 @@ async def start_after_end(dut, node, tmpl, strobes, rx_log, ending, offset, expe
         if (irq & START_IRQS, state, run) != (0, 2, 1):
             problems.append(f"expected PENDING with CTRL.RUN 1, {seen}")
     else:
-        allowed = {"late": [irq_mask("START_LATE")], "refused": [irq_mask("RUN_REFUSED")],
-                   "late or refused": [irq_mask("START_LATE"), irq_mask("RUN_REFUSED")], "none": [0]}[expect]
+        allowed = {"late": [irq_mask("START_LATE")], "refused": [irq_mask("RUN_REFUSED")], "none": [0]}[expect]
         events = [ENDING_IRQS[ending] | mask for mask in allowed]
         if irq not in events or state != 0 or run != 0 or rises != ([] if expect == "none" else [1]):
             names = " or ".join(",".join(status_irqs(e)) or "none" for e in events)
@@ -929,12 +1085,171 @@ async def test_start_after_stop_or_cancel(dut):
         ("step while pending", 3, "late"), ("step while pending", 4, "late"),
         ("stop while pending", 2, "late"), ("stop while pending", 3, "late"),
         ("stop while pending", 4, "late"),
-        # STATUS.RUNNING falls with the slot clock at the slot end, so a command in
-        # the cycle in which that end is reached may still find the schedule running,
-        # and one written in that cycle is refused
-        ("stop at the slot end", -1, "refused"), ("stop at the slot end", 0, "late or refused"),
+        # STATUS.RUNNING falls with the slot clock after the cycle in which the slot
+        # end is first reached, so a command written up to that cycle is refused
+        ("stop at the slot end", -1, "refused"), ("stop at the slot end", 0, "refused"),
         ("stop at the slot end", 1, "refused"), ("stop at the slot end", 2, "late"),
         ("stop at the slot end", 3, "late")])
+
+
+# Restart after a cancelled setup
+async def read_in_cycle(node, cycle, offset):
+    """Read with its access phase in the cycle that ends at edge cycle."""
+    if node.last_edge() > cycle - 2:
+        raise AssertionError(f"node {node.index}: cycle {cycle} too close for a read")
+    await node.wait_edge(cycle - 2)
+    value, error, waits = await node.access(offset, now=True)
+    if error or waits or node.access_edge != cycle:
+        raise AssertionError(f"node {node.index}: read of {offset:#x} ended at edge {node.access_edge} "
+                             f"with {waits} waits, PSLVERR {error}, not in cycle {cycle}")
+    return value
+
+
+RESTART_HOPS = [2, 9, 13, 5, 0, 11]
+RESTART_LINKS0 = [Link(k, (2 * k + 1) % 6, rx=True) for k in range(7)]
+RESTART_LINKS1 = [Link(3, 4, tx=True)]
+RESTART_SLOTS = 4
+
+
+def restart_asns(case):
+    """A first and a second START_ASN whose counters, hopping index and ASN_HI all differ."""
+    first = 0x21_0000_0000 + 7919 * case
+    first += (4 - first % 5) % 5
+    second = first + (1 << 32) + 1
+    while second % 5 != 3 or second % 7 == first % 7 or second % 6 == first % 6:
+        second += 1
+    return first, second
+
+
+async def write_start(node, start_asn, start_time):
+    await node.write("SF0_LINKS", links_word(7, 0, start_asn % 7))
+    await node.write("SF1_LINKS", links_word(1, 0, start_index(RESTART_LINKS1, start_asn % 5)))
+    await node.write("START_ASN_LO", start_asn & 0xFFFFFFFF)
+    await node.write("START_ASN_HI", start_asn >> 32 & 0xFF)
+    await node.write("START_TIME_LO", start_time & 0xFFFFFFFF)
+    await node.write("START_TIME_HI", start_time >> 32 & 0xFFFF)
+
+
+async def start_in_cycle(node, landing, start_asn, lead):
+    """Write a start whose command lands in cycle landing with START_TIME lead ticks ahead of it."""
+    start_time = (node.nt_in_cycle(landing) + lead) & NT_MASK
+    await write_start(node, start_asn, start_time)
+    node.values["CTRL"] |= 1
+    await node.write_in_cycle(landing - 1, REGISTERS["CTRL"].offset, node.values["CTRL"])
+    return start_time
+
+
+async def restart_after_cancel(dut, node, tmpl, body, cancel, point, lead, case):
+    """Cancel a pending start point cycles after its command, restart with another ASN and check the new one."""
+    ctrl = REGISTERS["CTRL"].offset
+    first_asn, start_asn = restart_asns(case)
+    tmpl = replace(tmpl, prefetch=1100 if lead == START_LEAD else 200)
+    await node.write("PREFETCH", tmpl.prefetch)
+    await node.clear_irq()
+    queue = TxQueue()
+    await queue_descriptor(node, queue, 0, body, 15)
+    frames = Slotframes.start(start_asn, {0: (7, [l.word() for l in RESTART_LINKS0], start_asn % 7),
+                                          1: (5, [l.word() for l in RESTART_LINKS1],
+                                              start_index(RESTART_LINKS1, start_asn % 5))},
+                              RESTART_HOPS, len(RESTART_HOPS))
+    runner = SlotRunner(node, tmpl, frames, queue, start_asn, 0, {0: body})
+    problems = []
+
+    # first start and its cancel
+    command = node.last_edge() + 40
+    await start_in_cycle(node, command, first_asn, 2500)
+    cancelled = command + point
+    if cancel == "stop":
+        node.values["CTRL"] &= ~1
+        await node.write_in_cycle(cancelled - 1, ctrl, node.values["CTRL"])
+    else:
+        await node.step_in_cycle(cancelled, 300)
+        node.values["CTRL"] &= ~1
+
+    # second start soon after
+    landing = cancelled + 24
+    runner.start_time = await start_in_cycle(node, landing, start_asn, lead)
+    dut._log.info("  first start ASN %#x in cycle %d, %s in cycle %d, second start ASN %#x in cycle %d, "
+                  "lead %d, PREFETCH %d", first_asn, command, cancel, cancelled, start_asn, landing, lead,
+                  tmpl.prefetch)
+    state = await node.read("STATUS") & 3
+    asn_lo = await node.read("ASN_LO")
+    irq = await node.irq_status()
+    ending = irq_mask("TIME_LOST") if cancel == "step" else 0
+    if (state, asn_lo, irq) != (2, start_asn & 0xFFFFFFFF, ending):
+        problems.append(f"after the second start: STATUS {state:#b}, ASN_LO {asn_lo:#x}, IRQ_STATUS "
+                        f"{status_irqs(irq)}, expected PENDING, {start_asn & 0xFFFFFFFF:#x} and "
+                        f"{status_irqs(ending) or 'nothing'}")
+
+    # first prefetch within the setup bound, or at the prefetch instant
+    status = REGISTERS["DESC0_STATUS"].offset
+    if lead == START_LEAD:
+        locked = await read_in_cycle(node, landing + 514, status) & 3
+        if locked != LOCKED:
+            problems.append(f"descriptor 0 state {locked} in cycle command + 514, expected LOCKED by the "
+                            "first prefetch after a setup of at most 512 cycles")
+    else:
+        prefetch_edge = prefetch_cycle(node, tmpl, runner.start_time)
+        before = await read_in_cycle(node, prefetch_edge - 1, status) & 3
+        after = await read_in_cycle(node, prefetch_edge + 1, status) & 3
+        if (before, after) != (QUEUED, LOCKED):
+            problems.append(f"descriptor 0 state {before} in P - 1 and {after} in P + 1, expected QUEUED "
+                            f"then LOCKED, P = cycle {prefetch_edge}")
+    await node.clear_irq()
+
+    # first slots against the model
+    await runner.run(RESTART_SLOTS)
+    await node.wait_nt(runner.begin(start_asn + RESTART_SLOTS), 100)
+    try:
+        runner.check(start_asn + RESTART_SLOTS)
+    except AssertionError as error:
+        problems.append(f"cells against the model: {error}")
+    irq = await node.irq_status()
+    state = await node.read("STATUS")
+    asn_lo = await node.read("ASN_LO")
+    expected = (irq_mask("STARTED", "TX_DONE"), 1, 3, (start_asn + RESTART_SLOTS) & 0xFFFFFFFF)
+    if (irq, state & 3, state >> 3 & 3, asn_lo) != expected:
+        problems.append(f"after {RESTART_SLOTS} slots: IRQ_STATUS {status_irqs(irq)}, STATUS {state:#x}, "
+                        f"ASN_LO {asn_lo:#x}, expected STARTED and TX_DONE, RUNNING, SF_ACTIVE 0b11 and "
+                        f"{expected[3]:#x}")
+    await stop_schedule(node, tmpl)
+    await node.write_raw(REGISTERS["DESC0_STATUS"].offset, FREE_COMMAND)
+    return problems
+
+
+async def restart_after_cancel_cases(dut, seed, cancel, points):
+    env = await start_env(dut, seed=seed)
+    node = env.nodes[0]
+    tmpl = await configure(node)
+    await node.set_hopping(RESTART_HOPS)
+    await node.set_slotframe(0, 7, RESTART_LINKS0)
+    await node.set_slotframe(1, 5, RESTART_LINKS1)
+    body = frame_bodies(random.Random(seed), 1)[0]
+    await node.write_frame(0, body)
+    failures = []
+    for case, (lead, point) in enumerate((lead, point) for lead in (START_LEAD, 4000) for point in points):
+        name = f"{cancel} {point} cycles after the command, lead {lead}"
+        dut._log.info("case %s", name)
+        problems = await restart_after_cancel(dut, node, tmpl, body, cancel, point, lead, case)
+        for problem in problems:
+            dut._log.error("case %s: %s", name, problem)
+            failures.append(f"{name}: {problem}")
+        if not problems:
+            dut._log.info("case %s passed", name)
+    env.check_clean()
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(**TIMEOUT)
+async def test_restart_after_stop_in_setup(dut):
+    """A pending start stopped 2 to 511 cycles into its setup, then a new start at START_LEAD and 4,000 ticks."""
+    await restart_after_cancel_cases(dut, 54, "stop", [2, 40, 200, 511])
+
+
+@cocotb.test(**TIMEOUT)
+async def test_restart_after_step_in_setup(dut):
+    """A pending start ended by a step 1 to 511 cycles into its setup, then a new start as above."""
+    await restart_after_cancel_cases(dut, 55, "step", [1, 40, 200, 511])
 
 
 # RUN cleared in each phase of a slot
