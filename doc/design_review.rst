@@ -1246,3 +1246,119 @@ departures from the architecture.
        starts.
      - test_tsch_sched[test_run_cleared_each_phase] (RUN cleared
        before the prefetch and before the TX valid instant)
+
+Review of the inter-block timing and the RX-window mends
+--------------------------------------------------------
+
+Four changes were reviewed before they were laid out or merged: the timing
+budget of the nets between the two blocks, the frame of an RX cell and its
+Enhanced ACK, the walk error's effect on pending schedule changes, and the
+start check after a stop. The review worked cases through the plan,
+recomputed the budget across both blocks for setup and hold, and checked
+frames arriving in every cycle around the events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - test or run
+   * - R1
+     - high
+     - The ACK fields of the cell frame were to be kept from its end, which
+       the sequencer sees in E + 3. A next frame whose SFD comes in E + 1
+       and PHR in E + 2 has by then replaced the SFD time and PHR length,
+       so the ACK instant moves by the other frame's length and the sender
+       misses the ACK.
+     - The sequencer's copy of the SFD time trails the parser by a cycle
+       and freezes at the cell frame's SFD event, and the parser holds the
+       PHR length, address mode and upper source bits while the cell
+       frame's ACK is pending ("Frame of an RX cell" in the design
+       description).
+     - test_tsch_queue[test_ack_with_frame_after],
+       test_tsch_queue[test_ack_kept_unicast_overflow],
+       test_tsch_queue[test_ack_kept_unicast_delivered]
+   * - R2
+     - high
+     - Every port had a minimum delay of 0.5 ns at both ends of a net
+       between the blocks. The receiver counts on 0.5 ns while the driver
+       only proves −0.5 ns, so a flop-to-flop path between the blocks can
+       fail hold with any clock skew while both layouts pass.
+     - A driver between the blocks holds its output 0.5 ns after the edge
+       (output minimum delay −0.5 ns), and a receiver counts on 0.25 ns,
+       keeping 0.25 ns for skew (both integration guides, "Port timing").
+     - ``make pnr`` of both blocks with syn/constraint.sdc
+   * - R3
+     - medium
+     - The kept fields left out the cell frame's NACK. A unicast frame
+       with AR right after a delivered cell frame finds no buffer and is
+       decided NACK while the cell frame's ACK is being prepared, so that
+       ACK would carry NACK.
+     - The DSN, the low destination bits and NACK are copied at the cell
+       frame's end.
+     - test_tsch_queue[test_ack_kept_unicast_overflow]
+   * - R4
+     - medium
+     - The setup budget met exactly at each crossing between the blocks
+       (5.0 ns out against 5.0 ns in), so any wire or skew between them
+       fails a path that closes at zero slack in its own block.
+     - Each crossing keeps 0.25 ns for wire and skew, and the TSCH
+       pass-through gets 1.0 ns each way.
+     - ``make pnr`` of both blocks with syn/constraint.sdc
+   * - R5
+     - medium
+     - A TX cell's ACK wait ended on any frame end would end on a foreign
+       frame that began before the window opened.
+     - No change. The specification takes the first frame whose SFD comes
+       while the window is open, and the block does.
+     - test_tsch_queue[test_ack_wait_frames_around]
+   * - R6
+     - medium
+     - A start cancelled while pending did not say whether its setup is
+       abandoned, so a restart at the minimum lead could find the old setup
+       still running.
+     - The setup is abandoned, and a later start runs its own ("Start").
+     - test_tsch_sched[test_restart_after_stop_in_setup],
+       test_tsch_sched[test_restart_after_step_in_setup]
+   * - R7
+     - medium
+     - An SFn_CTRL or SFn_SIZE write in the cycles around a walk error had
+       no stated outcome. A read-modify-write of SWAP one cycle after the
+       error was judged on SF_ACTIVE as it read in the write's access phase.
+     - An SFn_CTRL write is a change only when its ENABLE differs from
+       SF_ACTIVE both in its access phase and when it reaches the
+       scheduler, SF_ACTIVE falls in the cycle of the error, and a walk
+       error keeps the slotframe stopped through a pending change ("Schedule
+       changes while running").
+     - test_tsch_sched[test_walk_error_meets_ctrl_write],
+       test_tsch_sched[test_walk_error_meets_size_write]
+   * - R8
+     - low
+     - After a run of more than 2\ :sup:`31` ticks (26.8 s), a start with
+       the old START_TIME is judged on the low 32 bits of START_TIME − NT
+       and can go pending instead of START_LATE.
+     - No change. The specification requires START_TIME within
+       2\ :sup:`31` ticks of NT ("Start"), and the join procedure writes a
+       new START_TIME before every start.
+     - none
+   * - R9
+     - low
+     - The cell frame was defined by rx_on in the SFD strobe's cycle, while
+       the block judges the strobe two cycles later. A strobe one or two
+       cycles before rx_on rises was taken by the block and not by the text.
+     - One rule serves both edges of an RX cell and of an ACK window: a
+       strobe in S comes while rx_on is high when rx_on is high in S + 2
+       ("Slot sequence").
+     - test_tsch_queue[test_rx_cell_frame_window_edges],
+       test_tsch_queue[test_ack_wait_open_edge]
+   * - R10
+     - low
+     - One SDC serves both blocks, so a misspelt port name in a per-port
+       override matches nothing and leaves that port at the default budget
+       without a warning that fails the run.
+     - The SDC names every inter-block port of the block it is read for
+       and stops on a missing one.
+     - ``make synth`` and ``make pnr`` of both blocks

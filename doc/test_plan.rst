@@ -1419,12 +1419,12 @@ Top-level tests
        test_tsch_sched[test_walk_error_meets_size_write]
      - a link broken in slot A so that the walk for A + 1 fails, with
        SF0_CTRL (ENABLE and SWAP, as a read-modify-write gives) or SF0_SIZE
-       reaching the scheduler in the cycle before the error, its cycle and
-       the cycle after, the error cycle taken from a first run without the
-       write: one SCHED_ERROR, SF_ACTIVE in every slot, one bank change per
-       SWAP, and the cells against the model with slotframe 0 stopped until
-       an enable at slot B, or back from A + 2 after an SF0_CTRL write that
-       follows the error (either outcome for one in the error cycle)
+       reaching the scheduler from the cycle before the error to two cycles
+       after it, the error cycle taken from a first run without the write:
+       one SCHED_ERROR, SF_ACTIVE in every slot, one bank change per SWAP,
+       and the cells against the model with slotframe 0 stopped until an
+       enable at slot B, or back from A + 2 after an SF0_CTRL write whose
+       access phase follows the error
    * - test_tsch_sched[test_steps_and_late_slots]
      - a step while pending and while running, START_LEAD − 1 and
        START_LEAD, and slots whose successor has begun

@@ -668,8 +668,9 @@ Schedule changes while running
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Three writes change a running schedule: a write of SFn_CTRL whose ENABLE
-differs from STATUS.SF_ACTIVE of that slotframe, a write of SFn_SIZE
-whether or not that slotframe runs, and a write of HOP_LEN. Let A be the ASN
+differs from STATUS.SF_ACTIVE of that slotframe both in the write's access
+phase and in the cycle in which the write reaches the scheduler, a write of
+SFn_SIZE whether or not that slotframe runs, and a write of HOP_LEN. Let A be the ASN
 of the slot in progress in the cycle in which the write reaches the
 scheduler (the slot that starts in that cycle, if one does). The change takes effect at slot A + 2: the modulo of A + 2
 runs in slot A + 1, and the walk for slot A + 2 checks START_INDEX as it
@@ -684,13 +685,15 @@ use the old ones.
 * L: the hopping index restarts at (A + 2) mod L, and every link read from
   then on is checked against the new L.
 
-A write of SFn_CTRL whose ENABLE equals SF_ACTIVE changes nothing but the
-SWAP request. SF_ACTIVE follows an enable or a disable when the walk for
+A write of SFn_CTRL whose ENABLE equals SF_ACTIVE in either of those
+cycles changes nothing but the SWAP request. SF_ACTIVE follows an enable or a disable when the walk for
 slot A + 2 begins. A later change of the same slotframe before the walk for
 the earlier one's A + 2 moves them to its own A + 2. There the slotframe
 takes the ENABLE of its last SFn_CTRL change, or, if there was none, the
-state it had when the first change was written, and the SIZE of then.
-SCHED_ERROR clears SF_ACTIVE and leaves ENABLE set. After SCHED_ERROR, a
+state it had when the first change was written, and the SIZE of then. A
+walk error in between stops it all the same, so it stays stopped at that
+A + 2 and only takes the SIZE. SCHED_ERROR clears SF_ACTIVE in the cycle in
+which it is raised and leaves ENABLE set. After SCHED_ERROR, a
 write of SFn_CTRL with ENABLE = 1, including a read-modify-write that only
 sets SWAP, is therefore an enable and restarts the walker at slot A + 2 with the START_INDEX in
 SFn_LINKS at that time. This is intended, and it is how you restart a
@@ -1169,7 +1172,8 @@ reaches the slot clock:
 3. If (START_TIME − NT) as a signed value is below START_LEAD = 1,024
    ticks, START_LATE is raised, CTRL.RUN returns to 0 and nothing starts.
 4. Otherwise the start is pending (STATUS.PENDING). Scan ends, and the
-   setup of the schedule runs.
+   setup of the schedule runs. A stop or a time loss while the start is
+   pending abandons that setup, and a later start command runs its own.
 
 START_TIME must lie less than 2\ :sup:`31` ticks (26.8 s) from NT, ahead or
 behind, when the start command reaches the block. The block compares the

@@ -694,10 +694,11 @@ ERROR_LINKS1 = [Link(0, 2, rx=True)]
 # link 4 with offset 3 is below the counter 4 of slot A + 1 and passes the start check at counter 5
 ERROR_BAD = Link(3, 0, rx=True)
 ERROR_ASN = 0x5_0000_0101
-# settled outcomes by the cycle of the write against the error cycle, None where either is allowed
+# outcomes by the cycle of the write against the error cycle: an SF0_CTRL write is an enable only when
+# SF_ACTIVE reads 0 in its access phase, the cycle before it reaches the scheduler
 ERROR_OUTCOMES = {
-    "SF0_CTRL": {-1: "stopped", 0: None, 1: "restarted"},
-    "SF0_SIZE": {-1: "stopped", 0: "stopped", 1: "stopped"},
+    "SF0_CTRL": {-1: "stopped", 0: "stopped", 1: "stopped", 2: "restarted"},
+    "SF0_SIZE": {-1: "stopped", 0: "stopped", 1: "stopped", 2: "stopped"},
 }
 
 
@@ -817,7 +818,7 @@ async def walk_error_meets_write_cases(dut, seed, register):
     assert not problems, "; ".join(problems)
     assert error_offset >= 192, f"SCHED_ERROR in cycle S + {error_offset}, before the first link read in S + 192"
     failures = []
-    for delta in (-1, 0, 1):
+    for delta in (-1, 0, 1, 2):
         name = f"{register} write at error cycle {delta:+d}"
         dut._log.info("case %s", name)
         problems, _, outcome = await walk_error_meets_write(dut, node, tmpl, strobes, register, delta,
