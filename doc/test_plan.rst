@@ -389,6 +389,13 @@ Corner cases
        ROOT_CHANGE, the table and the root are kept, and the fit after the
        relock steps and locks. A NODE_ID write while disabled sets no
        interrupt bit
+   * - test_shared_bus_other_slave
+     - 300 register accesses, each after zero to three transfers to another
+       slave on the same bus (psel low, penable high for one to three
+       cycles, random address, direction and data): every read as written
+       or at reset, the NT_LO snapshot and the local counter kept, and
+       prdata and pslverr zero and pready high in the other slave's access
+       phases
    * - test_lowered_limit_expires_at_once
      - SYNC_PERIOD lowered from 1,000 to 4 units about 11 units into a
        root's period: the next sync is requested in the cycle after the
@@ -590,10 +597,11 @@ a_relay_seq_newer, a_refusal_count, a_point_epoch and a_point_take_epoch.
 The harnesses assume only what the interface specification guarantees at
 the unit's inputs, with these exceptions and reductions:
 
-* cty_regs: the host follows APB3 (PENABLE only with PSEL, an access phase
-  after every setup phase and held until PREADY, address and data stable
-  through it) and starts an access only after reset. The checker asserts
-  the held access as a_access_held.
+* cty_regs: the host follows APB3 (an access phase after every setup
+  phase and held until PREADY, address and data stable through it) and
+  starts an access only after reset. PENABLE is free while PSEL is low, as
+  in the access phase of another slave on the same bus. The checker
+  asserts the held access as a_access_held.
 * cty_regress: cty_regress_alu is cut, so its test results (range checks,
   outlier, signs, worst slot) are free in every cycle. The proof covers
   every path the sequencer can take, but not the values of the rate, the
@@ -739,7 +747,7 @@ Mutants
 -------
 
 ``make mutants`` checks that the tests find deliberate faults.
-``dv/mutants/mutants.csv`` holds 30 one-line faults in the TSU's RTL and 27
+``dv/mutants/mutants.csv`` holds 30 one-line faults in the TSU's RTL and 29
 in the TSCH's, drawn as 30 with half of each in control logic. Each block is
 drawn on its own seed, so a draw for one leaves the other's rows alone. Each
 row gives the line, its old and new text, and the test that must catch the
@@ -809,11 +817,10 @@ The TSCH rows M40 to M69 were drawn from the committed RTL and first run
 on three workers, which took 13 minutes. Four rows that their first tests
 missed are now killed by new directed tests: M46 by test_step_during_cca,
 M62 by test_ack_past_slot_end, M65 by test_ext_source_acked and M68 by
-test_ram_kept_by_register_writes. Rows M42 (cty_tsch_sched), M44
-(cty_tsch_txq) and M57 (cty_tsch_slot) then left the table because the area
-work removed their lines, and no rows were drawn in their place. The moved
-rows were run again on the final RTL, and the table below counts the 27
-rows that remain.
+test_ram_kept_by_register_writes. Row M42 (cty_tsch_sched) left the table
+because the area work removed its line, and no row was drawn in its place.
+Each row whose line moved was run again after the move, and the table below
+counts the 29 rows.
 
 .. list-table::
    :header-rows: 1
@@ -821,7 +828,7 @@ rows that remain.
    * - outcome
      - rows
    * - killed
-     - 24
+     - 26
    * - proved equivalent
      - 3: M41 (reset value in cty_tsch_slot), M43 and M59 (cty_tsch_sched
        while the schedule is not live)
@@ -1181,9 +1188,11 @@ on its own cocotb clock, up to 200 ppm off. The Python environment
 (``dv/tb/tsch_env.py`` and ``dv/tb/tsch_radio.py``) gives every node an APB
 host, a radio that keeps the TX contract of the interface specification and
 counts its lead on the node's clock, an RX driver, the TSU's TX port, and
-an air model with channels, loss, corruption and CCA busy. Expected values
-come from ``dv/model/tsch``, which is written from the interface
-specification. At its end every top-level test fails on any contract error
+an air model with channels, loss, corruption and CCA busy. The host can
+put an APB access phase or a step strobe in a given cycle, and a frame can
+be delivered whatever rx_on, as by a radio that is still receiving.
+Expected values come from ``dv/model/tsch``, which is written from the
+interface specification. At its end every top-level test fails on any contract error
 that the radio model saw (rx_on and valid high together, the channel or
 tx_cca changing under valid, valid falling inside a frame or staying high
 after its end) and on any output high in reset.
@@ -1249,6 +1258,12 @@ Top-level tests
    * - test_tsch[test_ram_window]
      - all 512 words written and read in random order, unaligned addresses,
        and the write and read waits of the RAM window
+   * - test_tsch[test_shared_bus_other_slave]
+     - 400 register and RAM window accesses, each after zero to three
+       transfers to another slave on the same bus (psel low, penable high
+       for one to three cycles, random address, direction and data): every
+       register and RAM word as written or at reset, and prdata and pslverr
+       zero in the other slave's access phases
    * - test_tsch[test_run_refused_without_sync]
      - RUN with the sync flag low gives RUN_REFUSED, CTRL.RUN back at 0,
        and nothing at START_TIME
@@ -1282,6 +1297,11 @@ Top-level tests
    * - test_tsch_queue[test_cca_busy_shared]
      - CCA busy at every attempt on a shared cell: BE, window and status
        against the model in every slot, then CCA_FAIL
+   * - test_tsch_queue[test_cca_abort_with_start]
+     - tx_start and cca_abort in one cycle on a shared cell with CCA_EN:
+       the abort wins with CCA_BUSY (BE, window and status against the
+       model in every slot), and the retry is sent and ends DONE with
+       RETRIES 1
    * - test_tsch_queue[test_csma_two_neighbors]
      - TSCH CSMA-CA with four frames to two neighbors on one shared cell,
        every attempt, BE and window against the model
@@ -1295,6 +1315,46 @@ Top-level tests
    * - test_tsch_queue[test_secured_frame_acked]
      - a secured frame with AR gets the unsecured Enhanced ACK and is
        delivered
+   * - test_tsch_queue[test_ack_with_frame_after]
+     - a frame with AR in an RX cell, followed by a broadcast whose SFD
+       comes 1 to 24 cycles after its last byte: the cell's frame gets its
+       Enhanced ACK in the cycle of its own nominal end with its own DSN,
+       source and time correction and is delivered once, and the broadcast
+       is delivered or raises RX_OVERFLOW by the buffer writer's busy time
+   * - test_tsch_queue[test_ack_kept_unicast_overflow]
+     - a delivered frame with AR in an RX cell, followed by a unicast frame
+       with AR from another known sender, with another DSN, length and SFD
+       time, whose SFD comes 1 to 4 cycles after the cell frame's last
+       byte: the cell's frame gets its Enhanced ACK in the cycle of its own
+       instant with its own DSN, destination, NACK clear and time
+       correction, and the follower, which finds the buffer writer busy,
+       gets no ACK on air, is decided with NACK, raises RX_OVERFLOW and
+       leaves its sender's record invalid
+   * - test_tsch_queue[test_ack_kept_unicast_delivered]
+     - the same follower 1 to 4 cycles after a duplicate of the cell's
+       frame, and 20 cycles after a delivered one: the cell's frame keeps
+       its Enhanced ACK, and the follower gets no ACK on air and is
+       delivered with ACK set in its metadata and its sender's record
+       written wherever the buffer writer is free at its PHR
+   * - test_tsch_queue[test_ack_wait_frames_around]
+     - an ACK wait with a broadcast whose SFD strobe comes 6 cycles before
+       rx_on rises and whose last byte comes 21 cycles after it, and with
+       an ACK with NACK set or a broadcast whose SFD strobe comes in the
+       cycle after the ACK's last byte: ACK_OK with the ACK's time
+       correction in cycle E + 3 of the ACK (TX_DONE on the interrupt line
+       one cycle later), rx_on low from then, and the broadcasts delivered
+   * - test_tsch_queue[test_ack_wait_open_edge]
+     - a broadcast whose SFD strobe comes from 3 cycles before to 1 cycle
+       after the rise of rx_on for an ACK window: a strobe with rx_on low
+       two cycles later is not taken and the ACK that follows gives ACK_OK,
+       and a strobe with rx_on high two cycles later ends the wait with
+       NO_ACK in cycle E + 3 of the broadcast
+   * - test_tsch_queue[test_rx_cell_frame_window_edges]
+     - a frame with AR whose SFD strobe comes from 3 cycles before to 3
+       cycles after the rise and the fall of rx_on in an RX cell: it is the
+       cell's frame, with its Enhanced ACK and rx_on kept high to E + 3,
+       only when rx_on is high two cycles after its strobe,
+       and it is delivered with ACK set in its metadata in every case
    * - test_tsch_queue[test_not_sent_paths]
      - a frame locked by the prefetch, then a stop, a step or a sync loss:
        NOT_SENT, both descriptors QUEUED, the right interrupt, and both
@@ -1338,15 +1398,53 @@ Top-level tests
      - a start in the middle of a list, start indices too low, too high and
        above the count, and every range error of a link, each with
        SCHED_ERROR in the model's slot and the other slotframe running on
+   * - test_tsch_sched[test_size_zero_at_start]
+     - SF1_SIZE 0 with SF1_CTRL.ENABLE set beside a valid slotframe 0:
+       SCHED_ERROR within 512 cycles of the start command, SF_ACTIVE 0b01
+       with SF1_CTRL.ENABLE still set, and slotframe 0's rx_on windows
+       against the model for eight slots
    * - test_tsch_sched[test_changes_while_running]
      - an enable, a resize and an L change while running, against a node
        started with the new values
    * - test_tsch_sched[test_bank_swap_and_active_write]
      - a swap at the next counter 0, and a write of the active bank used
        from the next walk
+   * - test_tsch_sched[test_walk_error_drops_resize],
+       test_tsch_sched[test_walk_error_drops_resize_disabled]
+     - links, count and a resize written in one slot so that the next walk
+       fails on the old SIZE: the slotframe stays stopped, also after a
+       write of ENABLE 0, until ENABLE 1 is written, and then runs at the
+       new SIZE against the model
+   * - test_tsch_sched[test_walk_error_meets_ctrl_write],
+       test_tsch_sched[test_walk_error_meets_size_write]
+     - a link broken in slot A so that the walk for A + 1 fails, with
+       SF0_CTRL (ENABLE and SWAP, as a read-modify-write gives) or SF0_SIZE
+       reaching the scheduler from the cycle before the error to two cycles
+       after it, the error cycle taken from a first run without the write:
+       one SCHED_ERROR, SF_ACTIVE in every slot, one bank change per SWAP,
+       and the cells against the model with slotframe 0 stopped until an
+       enable at slot B, or back from A + 2 after an SF0_CTRL write whose
+       access phase follows the error
    * - test_tsch_sched[test_steps_and_late_slots]
      - a step while pending and while running, START_LEAD − 1 and
        START_LEAD, and slots whose successor has begun
+   * - test_tsch_sched[test_start_after_time_loss]
+     - a start command in each of the four cycles after a step that stops
+       a running schedule: the RUN bit lost to the block's clear, then
+       START_LATE with CTRL.RUN back at 0 and nothing started later, and a
+       normal start when the step puts START_TIME ahead
+   * - test_tsch_sched[test_start_after_stop_or_cancel]
+     - the same around a start cancelled by a step or a stop, and around
+       a stop at a slot end, where a command written before the slot clock
+       stops or in its last cycle is refused with RUN_REFUSED
+   * - test_tsch_sched[test_restart_after_stop_in_setup],
+       test_tsch_sched[test_restart_after_step_in_setup]
+     - a pending start cancelled by a stop or a step 1 (a stop 2), 40, 200
+       and 511 cycles after its command, and 24 cycles later a start with
+       another START_ASN and start indices, at a lead of START_LEAD and of
+       4,000 ticks: PENDING with the new ASN, the frame of the first slot
+       LOCKED within 514 cycles of the command or in the prefetch cycle,
+       four slots against the model, and STARTED and TX_DONE only
    * - test_tsch_sched[test_run_cleared_each_phase]
      - RUN cleared before the prefetch, between it and the slot start,
        during TX and in the ACK window: the slot completes, the next plan
@@ -1469,11 +1567,17 @@ Unit tests
    * - test_tsch_sched_unit[test_change_running]
      - an enable, a resize, an L change in a slot start cycle, and a
        disable, each at slot A + 2
+   * - test_tsch_sched_unit[test_error_drops_change]
+     - a walk error with a resize pending, then ENABLE 0 and ENABLE 1 writes
    * - test_tsch_sched_unit[test_random_schedules]
      - random lists, sizes and starts
    * - test_tsch_sched_unit[test_start_and_stop]
      - START_LEAD − 1 and START_LEAD, a step while pending, a refusal with
        the sync flag low, SYNC_LOST, and a stop at the slot end
+   * - test_tsch_sched_unit[test_start_after_stop]
+     - start commands one cycle after a step or a stop at a slot end are
+       refused, and two cycles after a step, a stop at a slot end or a
+       cancelled start they are checked against START_TIME
    * - test_tsch_sched_unit[test_instants]
      - the value and fire cycle of 40 random instants of the sequencer's
        instant service
@@ -1633,9 +1737,9 @@ cty_tsch_regs:
      - PRDATA zero outside a read and on an error
    * - a_command_write, a_command_one_cycle
      - a command only in the cycle after a register write, for one cycle
-   * - a_run_stop, a_run_stopped, a_stop_running
-     - never start and stop together, start only while stopped, stop only
-       while running or pending
+   * - a_run_stop, a_run_cleared, a_stop_running
+     - never start and stop together, start only while CTRL.RUN reads 0,
+       stop only while running or pending
    * - a_queue_free
      - never QUEUE and FREE together
    * - a_irq_status
@@ -1704,11 +1808,13 @@ cty_tsch_sched:
      - a chosen shared TX cell counts down the queues it serves
    * - a_prefetch_ready, a_ready_stop
      - a prefetch only when ready, and nothing ready or active after a stop
-   * - a_error_running, a_error_stops
-     - SCHED_ERROR only for an active slotframe, which it stops
+   * - a_error_running, a_error_stops, a_error_held
+     - SCHED_ERROR only for an active slotframe, which it stops until a
+       write of ENABLE 1 or a stop of the schedule, whatever change was
+       pending
    * - a_counter_range, a_pointer_range, a_candidates
-     - the counter below SIZE, the pointer at most 32, at most the allowed
-       candidates
+     - the counter below a nonzero SIZE, the pointer at most 32, at most
+       the allowed candidates
 
 cty_tsch_slot:
 
@@ -1734,9 +1840,14 @@ cty_tsch_slot:
        instant
    * - a_started
      - STARTED only at the first slot start of a pending start
+   * - a_start_refused, a_start_lead, a_start_late_idle
+     - a start command refused when the schedule ran or was pending in its
+       cycle or the one before, START_LATE exactly when START_TIME − NT of
+       its cycle is below START_LEAD, and nothing pending after START_LATE
    * - a_fire_reached, a_fire_value, a_fire_once
-     - the instant service fires once, when its instant is reached and not
-       in a step cycle, with the value computed from the template
+     - the instant service fires once, when its instant is reached in the
+       comparator's 27-bit window and not in a step cycle, with the value
+       computed from the template
    * - a_mod_latency, a_mod_value
      - a modulo result 41 cycles after its request, equal to the remainder
 
@@ -1757,7 +1868,7 @@ cty_tsch_seq:
    * - a_send_fire
      - a frame started only in the cycle after a fired instant
    * - a_abort_not_on_air
-     - a frame withdrawn only before tx_start
+     - a frame withdrawn at the latest in the cycle of its tx_start
    * - a_cca_stable, a_rx_off_tx
      - tx_cca stable and rx_on low while the TX port is owned
    * - a_scan_rx
@@ -1765,9 +1876,13 @@ cty_tsch_seq:
    * - a_tsu_start_routed, a_tsu_abort_routed
      - tx_start reaches the TSU only while it owns the port, and every
        radio abort or refusal of its frame reaches it
-   * - a_ack_fields_held, a_correction_inputs_held
-     - the RX event and the instant held while the ACK and the correction
-       are formed from them
+   * - a_ack_fields_taken, a_ack_fields_held
+     - the DSN, destination, NACK and PHR length of an Enhanced ACK are
+       those of the RX cell's frame from its end until the ACK is sent or
+       dropped, whatever frames follow
+   * - a_sfd_held, a_correction_inputs_held, a_correction_restored
+     - the SFD time of the RX cell's frame held from its sfd event, turned
+       once around by the correction, which keeps the instant it reads
 
 cty_tsch_tx:
 
@@ -1860,15 +1975,16 @@ Not covered yet
   statements.
 * Formal proofs and a gate-level test of cty_tsch.
 * cty_tsch_seq, cty_tsch_tx, cty_tsch_mem and cty_tsch_regs have no bench
-  of their own and are tested at the top level only. No test checks the
-  cycle of the sequencer's outcomes against the rules of "Outcomes".
+  of their own and are tested at the top level only. Only the ACK wait
+  tests check the cycle of an outcome against the rules of "Outcomes".
 * The host's DSN limit (TM1 in the design review), the step in P + 1 and
   P + 2 with a frame planned (TM6), two frames to one neighbor with the
   prefetch ahead of a lost ACK (TM3), two NOT_SENT outcomes at one step
   (TM14) and a start while a frame of the block is still on air (TM15).
 * A TSU frame whose TX valid instant finds the sync flag low, a frame with
-  AR that arrives in an ACK window or after rx_on fell, and a TX frame
-  taken at one byte per cycle during back-to-back RX frames.
+  AR that arrives in an ACK window, SFD strobes at the close of an ACK
+  window, and a TX frame taken at one byte per cycle during back-to-back
+  RX frames.
 * Rows TR10 and TR12 to TR14 of the design review, SYNC_HOLD_MAX = 0, a
   write of NBR_ANY, and SHORT_ADDR 0xFFFE in the RTL (TR15, TR16). The
   model's template check does not yet hold the guide's TS_MAX_TX and

@@ -2,15 +2,19 @@
 
 module cty_tsch_slot_chk
   import cty_tsch_pkg::*;
-(
+#(
+    parameter int unsigned SEQ_CMP_W = 27
+) (
     input logic              clk,
     input logic              rst_n,
     input nt_t               tsu_tsch_network_time,
+    input logic              tsu_tsch_sync,
     input logic              tsu_tsch_step,
-    // Only the lengths that instants use are checked
+    // Only the lengths that instants use and the start command are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input slot_cfg_t         regs_slot_cfg,
     input slot_regs_events_t slot_regs_events,
+    input slot_cmd_t         regs_slot_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input instant_req_t      seq_slot_instant,
     input logic              slot_seq_fire,
@@ -43,12 +47,22 @@ module cty_tsch_slot_chk
   nt_t                  start_diff_past;
   nt_t                  fire_diff;
   nt_t                  slot_length;
+  logic                 live;
+  logic                 live_q;
+  logic [         31:0] lead_diff;
+  logic                 lead_checked;
+  logic                 lead_short;
 
   always_comb begin
     start_diff = tsu_tsch_network_time - event_q;
     start_diff_past = time_past_q - event_q;
     fire_diff = tsu_tsch_network_time - slot_seq_instant;
     slot_length = NT_W'(regs_slot_cfg.us_ticks) * NT_W'(regs_slot_cfg.template.length);
+    live = slot_all_state.running || slot_all_state.pending;
+    lead_diff = regs_slot_cfg.start_time[31:0] - tsu_tsch_network_time[31:0];
+    lead_checked = regs_slot_cmd.run && !live && !live_q && tsu_tsch_sync && !tsu_tsch_step &&
+        (lead_diff != 32'h8000_0000);
+    lead_short = $signed(lead_diff) < int'(START_LEAD);
   end
 
   always_ff @(posedge clk) begin
@@ -86,8 +100,13 @@ module cty_tsch_slot_chk
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) instant_known_q <= 1'b0;
-    else if (seq_slot_instant.valid) instant_known_q <= 1'b1;
+    if (!rst_n) begin
+      instant_known_q <= 1'b0;
+      live_q          <= 1'b0;
+    end else begin
+      if (seq_slot_instant.valid) instant_known_q <= 1'b1;
+      live_q <= live;
+    end
   end
 
   // The reset properties sample the asynchronous reset on purpose
@@ -164,10 +183,26 @@ module cty_tsch_slot_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       slot_regs_events.started |-> slot_all_events.slot_start && slot_all_state.pending);
 
+  // Refuse a start command written while running or pending, and check the
+  // others against START_TIME and the network time of their cycle
+  a_start_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_slot_cmd.run && (live || live_q) |-> slot_regs_events.run_refused);
+
+  a_start_lead :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lead_checked |-> slot_regs_events.start_late == lead_short);
+
+  a_start_late_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_regs_events.start_late |=> !slot_all_state.running && !slot_all_state.pending);
+
   // Fire the instant of the sequencer once it is reached, with its value
+  // Reached is judged in the comparator's own window, because an instant
+  // based on an SFD carries the low bits of that SFD time only.
   a_fire_reached :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      slot_seq_fire |-> !fire_diff[NT_W-1] && !tsu_tsch_step);
+      slot_seq_fire |-> !fire_diff[SEQ_CMP_W-1] && !tsu_tsch_step);
 
   a_fire_value :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -189,11 +224,15 @@ module cty_tsch_slot_chk
 
 endmodule
 
-bind cty_tsch_slot cty_tsch_slot_chk u_cty_tsch_slot_chk (
+bind cty_tsch_slot cty_tsch_slot_chk #(
+    .SEQ_CMP_W(SEQ_CMP_W)
+) u_cty_tsch_slot_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .tsu_tsch_network_time(tsu_tsch_network_time),
+    .tsu_tsch_sync        (tsu_tsch_sync),
     .tsu_tsch_step        (tsu_tsch_step),
+    .regs_slot_cmd        (regs_slot_cmd),
     .regs_slot_cfg        (regs_slot_cfg),
     .seq_slot_instant     (seq_slot_instant),
     .slot_seq_fire        (slot_seq_fire),
