@@ -165,7 +165,7 @@ The test command is `make ci`, which runs `.ci/run`.
 |---|---|---|---|
 | cells, whole block | under 20,000 | 17,603 (3,448 flops, 74 clock gates, 1,392 buffers) | `make synth` |
 | cells per unit, each alone | | regress 5,761, timebase 5,294, regs 2,302, flood 2,132, stamp 1,920, txins 828, rxparse 757 | `make synth` |
-| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +3.28 ns | `make synth` |
+| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +3.06 ns | `make synth` |
 | rate against numpy.polyfit, 8 points 10 s apart, ±40 ppm, 20 ns noise, 40 seeds | within 0.01 ppm | 0.000002 ppm | `make test` (test_numerics) |
 | offset predicted 10 s ahead, same points | within 2 ns | 0.080 ns | `make test` (test_numerics) |
 | point to fit, worst case (8 points and a refit) | under 4,000 cycles | 1,990 cycles | `make test` (regression unit tests) |
@@ -178,7 +178,7 @@ The test command is `make ci`, which runs `.ci/run`.
 | formal proofs | every proof passes | 5 of 5, unbounded (k-induction or PDR) | `make formal` |
 | mutants | every one killed, proved equivalent, or at most two waived | 25 killed, 3 proved equivalent (1 with eqy, 2 with sby), 2 waived, no survivor | `make mutants` |
 | register-group views | equal | equal over three seeds of 20,000 cycles | `make gates` |
-| layout, whole block, 80 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 19,756 cells (33,705 with fill and taps), 53.4% utilization, 0 DRC violations, 0 unrouted nets, 0 antenna violations; setup slack +1.214 ns (slow) and +4.519 ns (fast), hold slack +0.185 ns (slow) and +0.101 ns (fast) | `make pnr` |
+| layout, whole block, 80 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 19,763 cells (33,597 with fill and taps), 53.4% utilization, 0 DRC violations, 0 unrouted nets, 0 antenna violations; setup slack +0.770 ns (slow) and +2.432 ns (fast), hold slack +0.183 ns (slow) and +0.106 ns (fast) | `make pnr` |
 | synthesized netlist in Icarus, started from X | control outputs known after reset, relayed time within 15 ns | 2 of 2 pass, no X at any output or register, relayed time 0.026 ns off | `make gatesim` |
 | routed netlist of the layout above in Icarus, started from X | the same | 2 of 2 pass, relayed time 0.026 ns off | `make gatesim NETLIST=.../6_final.v` |
 
@@ -195,17 +195,19 @@ clean clone with the committed syn/config.mk (stock flow on IHP SG13G2,
 45% core utilization, place density 0.60, setup and hold margins of 0.2 ns,
 syn/fastroute.tcl keeping part of Metal2 and Metal3 free) and
 syn/constraint.sdc (80 MHz, separate minimum and maximum delays on every
-port). It took about 90 minutes on 8 cores of a loaded machine.
+port, and the budgets between the two blocks that both integration guides
+state). It took about two hours on 8 cores of a loaded machine.
 
 ### Clarity-TSCH
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cells, whole block, plus one RM_IHPSG13_1P_512x32 macro | under 12,000 | 12,751 (2,456 flops, 143 clock gates, 989 buffers) (known issue) | `make synth DESIGNS=cty_tsch` |
-| cells per unit, each alone | | regs 3,590, txq 2,551, slot 2,237, sched 2,179, rx 1,780, tx 1,374, seq 1,097, mem 251 | `make synth DESIGNS="cty_tsch_slot ..."` |
-| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +2.22 ns | `make synth DESIGNS=cty_tsch` |
+| cells, whole block, plus one RM_IHPSG13_1P_512x32 macro | under 12,000 | 12,779 (2,508 flops, 146 clock gates, 1,007 buffers) (known issue) | `make synth DESIGNS=cty_tsch` |
+| cells per unit, each alone | | regs 3,590, txq 2,551, slot 2,361, sched 2,185, rx 1,769, tx 1,374, seq 1,063, mem 251 | `make synth DESIGNS="cty_tsch_slot ..."` |
+| setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +0.64 ns | `make synth DESIGNS=cty_tsch` |
+| layout, whole block with the macro, 80 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 14,610 cells (37,611 with fill and taps) and one macro, 46.5% utilization, 0 DRC violations, 0 unrouted nets, 0 antenna violations; setup slack +0.033 ns (slow) and +0.754 ns (fast), hold slack +0.187 ns (slow) and +0.124 ns (fast), on the RTL and constraints before the latest changes (known issue) | `make pnr DESIGNS=cty_tsch` |
 | TX SFD instant against slot start + TX offset, clocks at +200 and −200 ppm | within ±1 us (80 ticks) | within 0.3 ticks at a 600-tick lead, within 7.9 ticks at a 38,400-tick lead | `make test` (test_unicast_ack_timing, test_unicast_long_lead) |
-| Enhanced ACK SFD instant against the frame's end + TX ACK delay, same clocks | within ±1 us | within 0.8 ticks at a 600-tick lead, within 8.1 ticks at a 38,400-tick lead | `make test` (same tests) |
+| Enhanced ACK SFD instant against the frame's end + TX ACK delay, same clocks | within ±1 us | within 0.9 ticks at a 600-tick lead, within 8.1 ticks at a 38,400-tick lead | `make test` (same tests) |
 | time correction of every Enhanced ACK between synced nodes | within ±1 us | within 1 tick in the timing tests, and 65 of 65 within 1 tick under loss in the network | `make test` (test_unicast_ack_timing), `make net` (test_unicast_forwarding) |
 | RAM window wait of the host | at most four cycles | reads 1 to 2 cycles while seven 127-byte frames arrive at one byte per cycle, writes 0 to 3 and reads 1 to 4 otherwise | `make test` (test_rx_back_to_back_host_wait, test_ram_window) |
 | RX bytes | one byte per cycle sustained | seven 127-byte frames at one byte per cycle delivered whole | `make test` (test_rx_back_to_back_host_wait) |
@@ -217,8 +219,13 @@ port). It took about 90 minutes on 8 cores of a loaded machine.
 The TSCH figures come from one run of each test, with short slots (US_TICKS
 1 to 40 and BYTE_TICKS 8 to 256) as the integration guide allows, except
 the long-lead run, which puts a 38,400-tick lead into a slot at US_TICKS 40.
+The TSCH layout figures come from one `make pnr DESIGNS=cty_tsch` run on
+4 cores with the TSCH settings of syn/config.mk (40% core utilization, the
+packet RAM placed at the top of the core by syn/cty_tsch_macro.tcl with its
+own power grid from syn/cty_tsch_pdn.tcl, no pins on the top edge).
 The network figures come from `make net` with an ideal air model and
-2,400-tick slots; those tests run outside CI. Coverage and formal proofs
+2,400-tick slots; those tests run outside CI, and they were last run before
+the latest changes to the sequencer, the scheduler and the slot clock. Coverage and formal proofs
 measure the TSU only, and the TSCH block gets its own with its closure.
 
 ## Known issues
@@ -231,9 +238,10 @@ measure the TSU only, and the TSCH block gets its own with its closure.
 | The air model counts a relay under the root's restart count at the moment the relay ends. | A relay of an old sequence that ends just after the root's reset would count under the new run. The root restart test avoids that case and checks that it does. |
 | The air model does not model collisions. | The network tests drop the later of two frames that reach one receiver in the same cycle. |
 | The Murphi message model is checked at two syncs per run with one frame in flight per receiver. | With three syncs it passed 16 million states in four minutes without finishing. |
-| Clarity-TSCH synthesizes to 12,751 cells, above its target of under 12,000. | Two area passes over every unit brought it from 15,135 cells (register reads decoded from the word index, AND-OR byte selection, narrowed slot comparators, split gated groups in the queue). The register block (about 1,100 readable bits), the queue's nine neighbor entries and the slot clock's 48-bit instants hold most of the rest. |
+| Clarity-TSCH synthesizes to 12,779 cells, above its target of under 12,000. | Two area passes over every unit brought it from 15,135 cells (register reads decoded from the word index, AND-OR byte selection, narrowed slot comparators, split gated groups in the queue). The register block (about 1,100 readable bits), the queue's nine neighbor entries and the slot clock's 48-bit instants hold most of the rest. |
 | A former root with ROOT_ELIGIBLE set that follows a lower-ID root never steps after its relock in the network test (test_net_tsch[test_lower_root_appears]). | Every fit after its relock is still taken as locked (PHASE_ALARM at each sync, TABLE_POINTS 1), so the TSCH block sees no step and the node never rejoins. The other nodes relock, step and rejoin. The test stays in as a known issue. |
 | The network tests of both blocks run in `make net`, outside CI, and no network test runs at the default template. | Five of them take over an hour of one core at about 700 cycles per second with four nodes; one slot at the default template is 800,000 cycles. |
+| The TSCH layout figures come from the RTL before the latest sequencer, scheduler and slot-clock changes, with a pass-through budget of 1.25 ns and no share for wire and skew between the blocks. | Detailed routing of the block took about two hours on 4 cores of a loaded machine. A run of the current RTL under the current syn/constraint.sdc was started and had not finished, so the current block's layout timing is not measured. |
 | The TSCH block has no coverage figure, formal proof or gate-level run yet. | `make coverage` counts the TSU's RTL only, and `make formal` and `make gatesim` cover the TSU. |
 | The TSCH mutant table holds 29 rows, not 30. | Row M42 left the table because the area work removed its line in cty_tsch_sched, and no row was drawn in its place. |
 | An Enhanced ACK whose preparation is still running when its slot ends can go on air after the slot's end. | The sequencer commits the ACK when it asks for it, not when valid rises. It happens only when the received frame's SFD is early by more than the frame's length, and no test reaches it. |
