@@ -205,7 +205,7 @@ state). It took about two hours on 8 cores of a loaded machine.
 | cells, whole block, plus one RM_IHPSG13_1P_512x32 macro | under 12,000 | 12,779 (2,508 flops, 146 clock gates, 1,007 buffers) (known issue) | `make synth DESIGNS=cty_tsch` |
 | cells per unit, each alone | | regs 3,590, txq 2,551, slot 2,361, sched 2,185, rx 1,769, tx 1,374, seq 1,063, mem 251 | `make synth DESIGNS="cty_tsch_slot ..."` |
 | setup slack at 80 MHz, slow corner, synthesized netlist without wires | no negative slack | +0.64 ns | `make synth DESIGNS=cty_tsch` |
-| layout, whole block with the macro, 80 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 14,610 cells (37,611 with fill and taps) and one macro, 46.5% utilization, 0 DRC violations, 0 unrouted nets, 0 antenna violations; setup slack +0.033 ns (slow) and +0.754 ns (fast), hold slack +0.187 ns (slow) and +0.124 ns (fast), on the RTL and constraints before the latest changes (known issue) | `make pnr DESIGNS=cty_tsch` |
+| layout, whole block with the macro, 80 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | 14,762 cells (37,829 with fill and taps) and one macro, 46.8% utilization, 0 DRC violations, 0 unrouted nets, 0 antenna violations; setup slack +0.092 ns (slow) and +0.712 ns (fast), hold slack +0.054 ns (slow) and +0.020 ns (fast) | `make pnr DESIGNS=cty_tsch` |
 | TX SFD instant against slot start + TX offset, clocks at +200 and −200 ppm | within ±1 us (80 ticks) | within 0.3 ticks at a 600-tick lead, within 7.9 ticks at a 38,400-tick lead | `make test` (test_unicast_ack_timing, test_unicast_long_lead) |
 | Enhanced ACK SFD instant against the frame's end + TX ACK delay, same clocks | within ±1 us | within 0.9 ticks at a 600-tick lead, within 8.1 ticks at a 38,400-tick lead | `make test` (same tests) |
 | time correction of every Enhanced ACK between synced nodes | within ±1 us | within 1 tick in the timing tests, and 65 of 65 within 1 tick under loss in the network | `make test` (test_unicast_ack_timing), `make net` (test_unicast_forwarding) |
@@ -219,8 +219,8 @@ state). It took about two hours on 8 cores of a loaded machine.
 The TSCH figures come from one run of each test, with short slots (US_TICKS
 1 to 40 and BYTE_TICKS 8 to 256) as the integration guide allows, except
 the long-lead run, which puts a 38,400-tick lead into a slot at US_TICKS 40.
-The TSCH layout figures come from one `make pnr DESIGNS=cty_tsch` run on
-4 cores with the TSCH settings of syn/config.mk (40% core utilization, the
+The TSCH layout figures come from one `make pnr DESIGNS=cty_tsch` run of
+the current RTL and syn/constraint.sdc on 4 cores (77 minutes) with the TSCH settings of syn/config.mk (40% core utilization, the
 packet RAM placed at the top of the core by syn/cty_tsch_macro.tcl with its
 own power grid from syn/cty_tsch_pdn.tcl, no pins on the top edge).
 The network figures come from `make net` with an ideal air model and
@@ -241,7 +241,7 @@ measure the TSU only, and the TSCH block gets its own with its closure.
 | Clarity-TSCH synthesizes to 12,779 cells, above its target of under 12,000. | Two area passes over every unit brought it from 15,135 cells (register reads decoded from the word index, AND-OR byte selection, narrowed slot comparators, split gated groups in the queue). The register block (about 1,100 readable bits), the queue's nine neighbor entries and the slot clock's 48-bit instants hold most of the rest. |
 | A former root with ROOT_ELIGIBLE set that follows a lower-ID root never steps after its relock in the network test (test_net_tsch[test_lower_root_appears]). | Every fit after its relock is still taken as locked (PHASE_ALARM at each sync, TABLE_POINTS 1), so the TSCH block sees no step and the node never rejoins. The other nodes relock, step and rejoin. The test stays in as a known issue. |
 | The network tests of both blocks run in `make net`, outside CI, and no network test runs at the default template. | Five of them take over an hour of one core at about 700 cycles per second with four nodes; one slot at the default template is 800,000 cycles. |
-| The TSCH layout figures come from the RTL before the latest sequencer, scheduler and slot-clock changes, with a pass-through budget of 1.25 ns and no share for wire and skew between the blocks. | Detailed routing of the block took about two hours on 4 cores of a loaded machine. A run of the current RTL under the current syn/constraint.sdc was started and had not finished, so the current block's layout timing is not measured. |
+| The TSCH layout closes with little margin: +0.092 ns setup at the slow corner and +0.020 ns hold at the fast corner. | The worst setup path runs from the packet RAM's read data to prdata, where the macro's 6.46 ns clock-to-output leaves under 1 ns for the read multiplexer and the wire, and it moved by about 0.3 ns between layout runs. Registering the read data before prdata would widen it; the RTL is unchanged. |
 | The TSCH block has no coverage figure, formal proof or gate-level run yet. | `make coverage` counts the TSU's RTL only, and `make formal` and `make gatesim` cover the TSU. |
 | The TSCH mutant table holds 29 rows, not 30. | Row M42 left the table because the area work removed its line in cty_tsch_sched, and no row was drawn in its place. |
 | An Enhanced ACK whose preparation is still running when its slot ends can go on air after the slot's end. | The sequencer commits the ACK when it asks for it, not when valid rises. It happens only when the received frame's SFD is early by more than the frame's length, and no test reaches it. |
