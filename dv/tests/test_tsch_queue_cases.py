@@ -458,6 +458,19 @@ def run_shared_model(queue, link, first_asn, slots, kind):
     return history
 
 
+async def check_backoff_history(dut, net, node, history):
+    """Compare neighbor 2's backoff and DESC0_STATUS with the model in every slot of history."""
+    for asn, descriptor, backoff, words in history:
+        await net.wait_slot(asn)
+        entry = await nbr_status(node, 2)
+        status = await node.read("DESC0_STATUS")
+        dut._log.info("ASN %#x: attempt %s, BE %d window %d, DESC0 %#x", asn, descriptor, entry["be"],
+                      entry["window"], status)
+        assert (entry["be"], entry["window"]) == backoff[2], \
+            f"ASN {asn:#x}: neighbor 2 BE/window {entry['be']}/{entry['window']}, model {backoff[2]}"
+        assert status == words[0], f"ASN {asn:#x}: DESC0_STATUS {status:#x}, model {words[0]:#x}"
+
+
 # CCA busy on a shared cell with CCA_EN
 @cocotb.test(**TIMEOUT)
 async def test_cca_busy_shared(dut):
@@ -475,15 +488,7 @@ async def test_cca_busy_shared(dut):
     slots = 14
     history = run_shared_model(queue, link, 0x100, slots, CCA_BUSY)
     await net.start(0x100)
-    for asn, descriptor, backoff, words in history:
-        await net.wait_slot(asn)
-        entry = await nbr_status(node, 2)
-        status = await node.read("DESC0_STATUS")
-        dut._log.info("ASN %#x: attempt %s, BE %d window %d, DESC0 %#x", asn, descriptor, entry["be"],
-                      entry["window"], status)
-        assert (entry["be"], entry["window"]) == backoff[2], \
-            f"ASN {asn:#x}: neighbor 2 BE/window {entry['be']}/{entry['window']}, model {backoff[2]}"
-        assert status == words[0], f"ASN {asn:#x}: DESC0_STATUS {status:#x}, model {words[0]:#x}"
+    await check_backoff_history(dut, net, node, history)
     attempts = [(net.asn_at(node.nt_in_cycle(a.rise_edge)), a.cca, a.busy) for a in node.radio.attempts]
     expected = [(asn, True, True) for asn, descriptor, _, _ in history if descriptor is not None]
     assert attempts == expected, f"attempts {attempts}, model {expected}"
@@ -510,15 +515,7 @@ async def test_cca_abort_with_start(dut):
     slots = 6
     history = run_shared_model(queue, link, 0x120, slots, [CCA_BUSY, SENT])
     await net.start(0x120)
-    for asn, descriptor, backoff, words in history:
-        await net.wait_slot(asn)
-        entry = await nbr_status(node, 2)
-        status = await node.read("DESC0_STATUS")
-        dut._log.info("ASN %#x: attempt %s, BE %d window %d, DESC0 %#x", asn, descriptor, entry["be"],
-                      entry["window"], status)
-        assert (entry["be"], entry["window"]) == backoff[2], \
-            f"ASN {asn:#x}: neighbor 2 BE/window {entry['be']}/{entry['window']}, model {backoff[2]}"
-        assert status == words[0], f"ASN {asn:#x}: DESC0_STATUS {status:#x}, model {words[0]:#x}"
+    await check_backoff_history(dut, net, node, history)
 
     # the first attempt ends by the abort, the retry goes on air
     attempts = node.radio.attempts
