@@ -168,7 +168,9 @@ The block acts on an instant two cycles after the first cycle in which it is
 reached, and no instant is taken as reached in a cycle in which
 ``tsu_tsch_step`` is high. If c is the first cycle in which the instant is
 reached, an output that the instant controls has its new value from cycle
-c + 2. An instant that is already reached when the block computes it is
+c + 2. A condition that an instant tests, such as the sync flag at a TX or
+ACK valid instant, is taken in the cycle before the block acts on the instant
+(c + 1). An instant that is already reached when the block computes it is
 acted on as soon as it is computed. The prefetch cycle P of a slot is
 c + 1, where c is the first cycle in which its prefetch instant is reached.
 A slot start is the exception to the two-cycle rule: if S is the first cycle
