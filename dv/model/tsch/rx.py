@@ -54,9 +54,10 @@ def decide(verdict, buffer, neighbors, gets_ack, tsu_sync_frame=False):
     """Outcome of a received frame.
 
     verdict: frames.Verdict. buffer: the buffer reserved at its PHR or None.
-    gets_ack: the frame needs an ACK, is the frame of an RX cell of a running
-    schedule and the sync flag was high at its last byte. The caller applies
-    the record to the neighbor table.
+    gets_ack: False takes the frame as one that needs no ACK whatever its
+    header says. The decision does not depend on the cell, the schedule or
+    the sync flag: those only decide whether the ACK goes on air, which is
+    not modelled here. The caller applies the record to the neighbor table.
     """
     if not verdict.fcs_good:
         return RxResult(False, False, drop=True)
